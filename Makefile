@@ -1,0 +1,136 @@
+VARIANTS := p4 p3rt
+JOBS ?= 2
+BUILD := build
+TEST_DIR := $(BUILD)/test
+TEST_RESULTS := $(TEST_DIR)/results.txt
+
+UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh
+TOP_TESTS :=
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+LINT_WAIVERS := rtl/lint_waivers.vlt
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+COMMON_RTL := $(wildcard rtl/common/*.sv rtl/common/*.svh)
+
+.PHONY: all lint elab test model clean unit-tests top-tests unit-common \
+	$(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) elab-ram-macros
+
+all: lint test elab
+
+# LINT
+# A variant whose top module is missing fails here.
+lint: $(addprefix lint-,$(VARIANTS))
+
+$(addprefix lint-,$(VARIANTS)): lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/fy_lpddrc_$*.f --top-module fy_lpddrc_$*
+	$(SLANG) -f rtl/fy_lpddrc_$*.f --top fy_lpddrc_$*
+
+# ELABORATION
+elab: $(addprefix elab-,$(VARIANTS)) elab-ram-macros
+
+$(addprefix elab-,$(VARIANTS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/fy_lpddrc_$*.f --top fy_lpddrc_$*; hierarchy -check -top fy_lpddrc_$*; write_rtlil $(BUILD)/elab/$*.il; script syn/elab.ys" \
+	  || { tail -n 30 $(BUILD)/elab/$*.log; exit 1; }
+	awk -f syn/undriven.awk $(BUILD)/elab/$*.il
+
+# Register file macro branch of fy_ram_1r1w, as depth:width:macro:tiles
+RAM_MACRO_CASES := 32:46:fakeregfile_32x46:1 20:100:fakeregfile_32x46:3 \
+	48:256:fakeregfile_64x64:4 128:64:fakeregfile_128x64:1
+
+elab-ram-macros:
+	@mkdir -p $(BUILD)/elab
+	@for lib in 32x46 64x64 128x64; do \
+	  test -f $(ASAP7_LIB)/fakeregfile_$$lib.lib || { echo "missing $(ASAP7_LIB)/fakeregfile_$$lib.lib"; exit 1; }; \
+	done
+	@set -e; for c in $(RAM_MACRO_CASES); do \
+	  set -- $$(echo $$c | tr ':' ' '); \
+	  echo "fy_ram_1r1w DEPTH=$$1 WIDTH=$$2 on $$4 $$3"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/ram_$$1x$$2.log -p "\
+	    read_liberty -lib $(ASAP7_LIB)/fakeregfile_32x46.lib $(ASAP7_LIB)/fakeregfile_64x64.lib \
+	      $(ASAP7_LIB)/fakeregfile_128x64.lib; \
+	    read_slang -D SYNTHESIS -D FY_ASAP7_MACROS +incdir+rtl/common rtl/common/fy_ram_1r1w.sv \
+	      --top fy_ram_1r1w -G DEPTH=$$1 -G WIDTH=$$2; \
+	    hierarchy -check; write_rtlil $(BUILD)/elab/ram_$$1x$$2.il; script syn/elab.ys; \
+	    select -assert-count $$4 t:$$3" \
+	    || { tail -n 30 $(BUILD)/elab/ram_$$1x$$2.log; exit 1; }; \
+	  awk -f syn/undriven.awk $(BUILD)/elab/ram_$$1x$$2.il; \
+	done
+
+# TESTS
+# Each test is a make target that fails on a failed check.
+define run_tests
+	@mkdir -p $(TEST_DIR)
+	@for t in $(1); do \
+	  if $(MAKE) --no-print-directory $$t > $(TEST_DIR)/$$t.log 2>&1; then \
+	    echo "PASS $$t" | tee -a $(TEST_RESULTS); \
+	  else \
+	    echo "FAIL $$t" | tee -a $(TEST_RESULTS); \
+	    tail -n 20 $(TEST_DIR)/$$t.log; \
+	  fi; \
+	done
+endef
+
+unit-tests:
+	$(call run_tests,$(UNIT_TESTS))
+
+top-tests:
+	$(call run_tests,$(TOP_TESTS))
+
+test:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_RESULTS) $(TEST_DIR)/summary.txt
+	@$(MAKE) --no-print-directory unit-tests top-tests
+	@passed=$$(grep -c '^PASS' $(TEST_RESULTS) || true); \
+	failed=$$(grep -c '^FAIL' $(TEST_RESULTS) || true); \
+	echo "$$passed passed, $$failed failed" > $(TEST_DIR)/summary.txt; \
+	cat $(TEST_DIR)/summary.txt; \
+	test "$$failed" -eq 0 && test "$$passed" -gt 0
+
+# COMMON CELLS
+UNIT_COMMON_DIR := $(BUILD)/common
+UNIT_COMMON_BIN := $(UNIT_COMMON_DIR)/obj/Vtb_fy_common
+UNIT_COMMON_SEEDS ?= 1 2 3 4 5 6 7 8
+
+$(UNIT_COMMON_BIN): $(COMMON_RTL) dv/unit/common/tb_fy_common.sv
+	@mkdir -p $(UNIT_COMMON_DIR)
+	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
+	  --x-assign unique --x-initial unique \
+	  --build-jobs $(JOBS) -Mdir $(UNIT_COMMON_DIR)/obj --top-module tb_fy_common \
+	  +incdir+rtl/common rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
+	  rtl/common/fy_async_fifo.sv rtl/common/fy_cdc_handshake.sv rtl/common/fy_ram_1r1w.sv \
+	  dv/unit/common/tb_fy_common.sv
+
+# Random runs must finish clean. The rule runs reset one FIFO side alone and
+# must stop on the matching assertion.
+unit-common: $(UNIT_COMMON_BIN)
+	@set -e; for seed in $(UNIT_COMMON_SEEDS); do \
+	  log=$(UNIT_COMMON_DIR)/seed_$$seed.log; \
+	  $(UNIT_COMMON_BIN) +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	    || { tail -n 20 $$log; echo "unit-common seed $$seed: FAIL"; exit 1; }; \
+	  grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-common seed $$seed: FAIL"; exit 1; }; \
+	  echo "unit-common seed $$seed: PASS"; \
+	done
+	@set -e; for side in w:a_no_write_reset_alone r:a_no_read_reset_alone; do \
+	  set -- $$(echo $$side | tr ':' ' '); \
+	  log=$(UNIT_COMMON_DIR)/reset_alone_$$1.log; \
+	  if $(UNIT_COMMON_BIN) +verilator+seed+1 +fifo_reset_alone=$$1 > $$log 2>&1; then \
+	    echo "unit-common FIFO $$1 reset alone: FAIL (run ended clean)"; exit 1; \
+	  fi; \
+	  grep -q "$$2 failed" $$log || { tail -n 20 $$log; echo "unit-common FIFO $$1 reset alone: FAIL"; exit 1; }; \
+	  echo "unit-common FIFO $$1 reset alone flagged by $$2: PASS"; \
+	done
+
+# UNIT AND TOP BENCHES
+include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk
+
+# MODEL
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
