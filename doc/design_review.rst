@@ -1,0 +1,232 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan added cases
+R17 to R22. Each row gives the failing case, its severity, the change made to
+the design and the test or run that covers it. "None yet" means that no test
+shows the case handled so far.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An urgent miss forces PRE on a bank while the column slot issues a hit
+       to the same bank in the same cycle, which breaks tRTP or tWR and loses
+       an acknowledged write.
+     - high
+     - The two slots of one cycle never address the same bank, and all-bank
+       commands go only in a cycle with no column command.
+     - None yet
+   * - R2
+     - Queue R1(A), R2(B), W3(A) behind R1, W4(B) behind R2 at the high
+       watermark: the write phase starts with no eligible write and the
+       channel hangs. A read waiting on one write below the low watermark
+       makes the direction bounce.
+     - high
+     - The write phase ends at once when no write is eligible (free of
+       dependencies), and stays while a read waits on a write not yet issued.
+     - None yet
+   * - R3
+     - R2(A) is admitted while W1(A) in entry 5 issues, links to entry 5 and
+       misses its leave event. W3(A) later reuses entry 5, so R2 and W3 wait on
+       each other.
+     - high
+     - Dependency bits are cleared by leave events, and an entry leaving in
+       the admission cycle is not matched.
+     - None yet
+   * - R4
+     - W1 issues from entry 5 and frees it, W2 writes the write data buffer at
+       entry 5 in the next cycle, and a late data read sends W2's data with
+       W1's WR.
+     - high
+     - The write data buffer is read in the pick cycle into a data pipe.
+     - None yet
+   * - R5
+     - After an urgent miss forces PRE, the oldest-first row pick opens the
+       old row again, over and over, and the real-time read misses its
+       limit.
+     - medium
+     - The row pick serves urgent entries first, and the ACT after a forced
+       PRE belongs to the miss that forced it.
+     - None yet
+   * - R6
+     - A narrow or FIXED read burst inside one 32-byte block costs one read
+       round trip per beat when reads depend on reads.
+     - low
+     - Reads depend only on older writes, writes on every older entry.
+     - None yet
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7
+     - A clock generator lock time of a few microseconds spans many refresh
+       intervals that nobody counts, so banks are refreshed late after the
+       switch.
+     - high
+     - The clock changes with both channels in self-refresh. The credit is
+       settled before entry and carried after exit, and the device model
+       pauses refresh deadlines in self-refresh.
+     - None yet
+   * - R8
+     - A controller reset alone after a step-down runs SP0 initialization
+       while the clock and PHY are at SP2, and may talk to a device left in
+       self-refresh.
+     - high
+     - Initialization brings the clock generator and the PHY to the boot set
+       point by handshake, with a PHY initialize request that resets the
+       device. Every handshake starts only with its acknowledge low.
+     - None yet
+   * - R9
+     - An APB reset alone, or an APB write racing an error step-down, tears
+       the table that the controller clock reads during a switch.
+     - high
+     - The sequencer copies and locks the target tables before admission
+       stops, and the switch reads only that copy.
+     - None yet
+   * - R10
+     - With the display off, the real-time buffer level never reaches the
+       prefetch watermark, so no switch ever happens.
+     - medium
+     - The wait is skipped when the real-time port is idle or in reset and
+       ends at a programmed timeout with a status bit.
+     - None yet
+   * - R11
+     - A write given B and still queued is lost at a controller reset, but
+       only writes without B were said to be undefined.
+     - medium
+     - A controller reset initializes the device again, and all DRAM content
+       is undefined afterwards.
+     - None yet
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12
+     - With one request stream per port, four sequential readers move between
+       channels together and each channel averages about 0.5 column commands
+       per cycle.
+     - high
+     - Each port has a read request FIFO per channel and offers a request to
+       each channel every cycle.
+     - None yet
+   * - R13
+     - With the bank group at address bits [15:14] a stream is held to tCCD_L
+       (0.5 per cycle), and aligned buffers share a bank because the hash used
+       only row[3:0].
+     - high
+     - Bank group at [7:6], column bit 0 at [5] so a 64-byte request stays in
+       one row, and the hash folds every row bit.
+     - None yet
+   * - R14
+     - Issued reads hold their queue entries until their data returns, about
+       20 entries at 0.9 reads per cycle and 22 cycles of latency.
+     - medium
+     - None to the structure, because keeping a read until its data is good
+       makes retry safe. The PHY read latency is assumed to be 8 cycles or
+       less at SP0, which leaves 34 or more entries to reorder.
+     - None yet
+   * - R15
+     - The second scheduler stage does not fit 3.125 ns with a 48-way age
+       selection, a 48:1 mux and the masking (about 2.8 ns).
+     - medium
+     - Stage one registers each bank's oldest eligible hit and miss, so stage
+       two is a 16-way pick.
+     - None yet
+   * - R16
+     - A real-time read of N beats ends at least N-1 cycles after its first
+       beat, so a 256-beat read cannot meet 300 cycles.
+     - medium
+     - The budget is 117 cycles plus one per beat after the first, and the
+       300-cycle limit holds for reads of up to 16 beats.
+     - None yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - One read waits in the queue while three ports stream writes. The write
+       count stays near the high watermark, a write is always eligible, and
+       the read never becomes urgent, so it waits as long as the writes last.
+     - high
+     - A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes
+       urgent, and an urgent read turns the direction.
+     - None yet
+   * - R18
+     - A controller reset arrives after AW and 6 of 16 W beats. The other 10
+       beats are accepted after initialization as data of the next AW, so
+       every later write stores shifted data with OKAY.
+     - high
+     - W beats are accepted only for bursts whose AW was accepted. After a
+       controller reset the rest of an interrupted burst is accepted and
+       discarded before its SLVERR B.
+     - None yet
+   * - R19
+     - A switch from SP2 to SP0 waits tXSR with the SP2 cycle count at
+       320 MHz, so MRW reaches a device that is not ready.
+     - high
+     - The target timing table becomes active right after the clock generator
+       acknowledge, before SRX. The device model checks tXSR in absolute
+       time.
+     - None yet
+   * - R20
+     - With cclk stopped in self-refresh and the ports idle, a software
+       command or a controller reset cannot reach the cclk side, because the
+       wake output only follows the ports.
+     - high
+     - ``wake_o`` also follows a ``pclk_i`` flag for pending commands and
+       configuration, and a flag held from controller reset until the cclk
+       side leaves reset.
+     - None yet
+   * - R21
+     - Over-budget ports whose requests are all urgent take precedence over a
+       port within budget, which then gets only starvation grants.
+     - medium
+     - Urgency raises a general port only while it is within budget, and the
+       real-time port always.
+     - None yet
+   * - R22
+     - The real-time port accepts 64 reads of 16 beats, and the last one waits
+       behind about 1,000 beats, far past 300 cycles.
+     - medium
+     - The real-time port accepts an AR only while its accepted and not yet
+       returned beats stay within ``RT_LIMIT``.
+     - None yet

@@ -1,0 +1,857 @@
+Fayal-LPDDRC interface specification
+====================================
+
+Fayal-LPDDRC connects up to four AXI4 masters to two x16 LPDDR5-class
+channels. Every AXI beat becomes one 32-byte request, which is admitted into
+the 48-entry queue of the channel that owns its address and is issued to the
+PHY as one BL16 burst. This note gives everything that is seen at the ports
+and the registers. A testbench written from it alone must be able to check
+the block.
+
+We ship two variants over one core:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Top module
+     - Ports
+   * - P4
+     - ``fy_lpddrc_p4``
+     - four general read/write ports, 0 to 3
+   * - P3RT
+     - ``fy_lpddrc_p3rt``
+     - general ports 0 and 1, read-only real-time port 2 (``rt_*``)
+
+Types named below (``phy_cmd_t``, ``phy_cmd_e``, ``phy_req_e``) come from the
+package ``fy_pkg``, whose declarations are part of this specification.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Domain
+   * - ``cclk_i``
+     - 320, 160 or 80 MHz at SP0, SP1, SP2 (5120, 2560, 1280 MT/s)
+     - controller, both channels, PHY interface, handshakes
+   * - ``aclk_i[p]``, ``rt_aclk_i``
+     - 320 MHz
+     - one AXI port each, asynchronous to every other clock
+   * - ``pclk_i``
+     - any
+     - APB registers, asynchronous to every other clock
+
+Each clock has an active-low asynchronous reset (``cresetn_i``,
+``aresetn_i[p]``, ``rt_aresetn_i``, ``presetn_i``), synchronized inside the
+block on release. ``cclk_i`` may stop during a switch and in self-refresh, as
+described under the clock generator handshake. Every number of cycles in this
+note counts ``cclk_i`` cycles at the active set point unless it names another
+clock.
+
+Ports
+-----
+
+AXI ports
+~~~~~~~~~
+
+Each general port is a 256-bit AXI4 slave. The P4 top carries four of them as
+arrays indexed by port (``s_awvalid_i[p]``, ``s_awaddr_i[p]`` and so on), the
+P3RT top two. Signals that are not listed (LOCK, CACHE, PROT, QOS, REGION,
+AWUSER, WUSER, BUSER, RUSER) are not present.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``s_awvalid_i``, ``s_awready_o``
+     - in, out
+     - 1
+     -
+   * - ``s_awid_i``
+     - in
+     - 6
+     -
+   * - ``s_awaddr_i``
+     - in
+     - 32
+     - byte address
+   * - ``s_awlen_i``
+     - in
+     - 8
+     - beats minus one
+   * - ``s_awsize_i``
+     - in
+     - 3
+     - 0 to 5
+   * - ``s_awburst_i``
+     - in
+     - 2
+     - FIXED 0, INCR 1, WRAP 2
+   * - ``s_wvalid_i``, ``s_wready_o``
+     - in, out
+     - 1
+     -
+   * - ``s_wdata_i``, ``s_wstrb_i``, ``s_wlast_i``
+     - in
+     - 256, 32, 1
+     -
+   * - ``s_bvalid_o``, ``s_bready_i``
+     - out, in
+     - 1
+     -
+   * - ``s_bid_o``, ``s_bresp_o``
+     - out
+     - 6, 2
+     - OKAY 0, SLVERR 2
+   * - ``s_arvalid_i``, ``s_arready_o``
+     - in, out
+     - 1
+     -
+   * - ``s_arid_i``, ``s_araddr_i``, ``s_arlen_i``, ``s_arsize_i``, ``s_arburst_i``
+     - in
+     - 6, 32, 8, 3, 2
+     - as for AW
+   * - ``s_rvalid_o``, ``s_rready_i``
+     - out, in
+     - 1
+     -
+   * - ``s_rid_o``, ``s_rdata_o``, ``s_rresp_o``, ``s_rlast_o``
+     - out
+     - 6, 256, 2, 1
+     -
+
+The real-time port accepts an AR only while the beats it has accepted and not
+yet returned, together with the new burst, stay within ``RT_LIMIT``. Its R
+channel returns at most one beat per cycle, so this bounds the time a new read
+waits behind reads already accepted.
+
+The P3RT real-time port has the AR and R signals only, named ``rt_ar*`` and
+``rt_r*``, plus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``rt_aruser_i``
+     - in
+     - 8
+     - deadline in units of 16 cycles, zero is none
+   * - ``rt_level_i``
+     - in
+     - 8
+     - buffer level of the real-time master, in ``rt_aclk_i``
+
+APB
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Notes
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     -
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - ``pstrb_i`` selects bytes, ``pprot_i`` is ignored
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - no wait states
+   * - ``irq_o``
+     - out
+     - 1
+     - level, in ``pclk_i``
+
+PHY command and data
+~~~~~~~~~~~~~~~~~~~~
+
+All PHY signals are in ``cclk_i``. Index ``c`` is the channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Notes
+   * - ``phy_cmd_o[c][0]``
+     - out
+     - ``phy_cmd_t``
+     - row slot: every command but RD and WR
+   * - ``phy_cmd_o[c][1]``
+     - out
+     - ``phy_cmd_t``
+     - column slot: RD, WR or NOP only
+   * - ``phy_wr_valid_o[c]``, ``phy_wr_data_o[c]``, ``phy_wr_strb_o[c]``
+     - out
+     - 1, 256, 32
+     - write burst, one cycle after its WR
+   * - ``phy_rd_valid_i[c]``, ``phy_rd_data_i[c]``, ``phy_rd_err_i[c]``
+     - in
+     - 1, 256, 1
+     - read burst with error flag, in RD order
+
+``phy_cmd_t`` has the fields ``cmd`` (``phy_cmd_e``), ``bg``, ``bank``,
+``row``, ``col``, ``mr_addr`` and ``mr_data``. A slot whose ``cmd`` is
+``CMD_NOP`` carries no command, and the other fields are then free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cmd``
+     - Code
+     - Fields used
+   * - ``CMD_NOP``
+     - 0
+     -
+   * - ``CMD_ACT``
+     - 1
+     - bg, bank, row
+   * - ``CMD_RD``, ``CMD_WR``
+     - 2, 3
+     - bg, bank, col
+   * - ``CMD_PRE``
+     - 4
+     - bg, bank
+   * - ``CMD_PREAB``
+     - 5
+     -
+   * - ``CMD_REFPB``
+     - 6
+     - bg, bank
+   * - ``CMD_REFAB``
+     - 7
+     -
+   * - ``CMD_MRW``
+     - 8
+     - mr_addr, mr_data
+   * - ``CMD_PDE``, ``CMD_PDX``
+     - 9, 10
+     - power-down entry and exit
+   * - ``CMD_SRE``, ``CMD_SRX``
+     - 11, 12
+     - self-refresh entry and exit
+
+Every burst is 32 bytes. The byte at offset ``k`` of ``phy_wr_data_o`` is
+stored when bit ``k`` of ``phy_wr_strb_o`` is set. Write data is valid exactly
+one cycle after the cycle that carries its WR. The PHY returns one read burst
+per RD, in RD order, after a latency that the block does not need to know.
+``phy_rd_err_i`` marks a burst whose data is wrong.
+
+Handshakes
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Notes
+   * - ``phy_req_o[c]``, ``phy_ack_i[c]``
+     - out, in
+     - four-phase, per channel
+   * - ``phy_req_type_o``
+     - out
+     - ``PHY_REQ_INIT`` 0, ``PHY_REQ_FREQ`` 1
+   * - ``phy_req_sp_o``
+     - out
+     - target set point
+   * - ``clk_req_o``, ``clk_ack_i``
+     - out, in
+     - four-phase, to the clock generator
+   * - ``clk_sp_o``
+     - out
+     - target set point
+   * - ``clk_stop_o``
+     - out
+     - the request stops the clock instead of changing it
+   * - ``wake_o``
+     - out
+     - asks the clock generator to run ``cclk_i``
+
+Both handshakes are four-phase. A request rises only while its acknowledge is
+low, and its data (type, set point, stop) is stable from the rise of the
+request until the fall of the acknowledge. The acknowledges are synchronized
+inside the block, so they may come from any clock.
+
+A PHY request has two phases. The PHY raises ``phy_ack_i`` when it is ready
+for the clock change (for ``PHY_REQ_INIT`` it has also reset the device). The
+block then runs a complete clock generator handshake and lowers
+``phy_req_o``. The PHY lowers ``phy_ack_i`` when it runs at the new rate, which
+completes the change. The block always raises and lowers both channels'
+requests together.
+
+A clock generator request with ``clk_stop_o`` low changes ``cclk_i`` to the
+target set point. The clock generator raises ``clk_ack_i`` once ``cclk_i``
+runs at the new rate. A request with ``clk_stop_o`` high is made only in
+self-refresh. The clock generator raises ``clk_ack_i`` and may then stop
+``cclk_i``. It starts ``cclk_i`` again, at the same rate, while ``wake_o`` is
+high, and the block then completes the handshake. ``wake_o`` is the OR of:
+
+- a registered activity flag of every port front (any AXI valid, or any
+  transaction not yet completed);
+- a ``pclk_i`` flag that is set while a command or a configuration change
+  written over APB has not yet been taken by the ``cclk_i`` side;
+- a flag that is set asynchronously by ``cresetn_i`` low and cleared once the
+  ``cclk_i`` side is out of reset.
+
+Address map
+-----------
+
+The 32-bit AXI address covers 4 GB, 2 GB per channel, 16 banks in 4 bank
+groups, 65,536 rows of 2 KB and 64 bursts per row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address bits
+     - Field
+   * - [4:0]
+     - byte in the 32-byte burst
+   * - [5]
+     - column bit 0
+   * - [7:6]
+     - bank group
+   * - [8]
+     - channel
+   * - [13:9]
+     - column bits 5 to 1
+   * - [15:14]
+     - bank
+   * - [31:16]
+     - row
+
+With ``CTRL.HASH_EN`` set, the bank is XORed with
+``row[1:0]^row[5:4]^row[9:8]^row[13:12]`` and the bank group with
+``row[3:2]^row[7:6]^row[11:10]^row[15:14]``. The channel bit is never hashed.
+``HASH_EN`` must be set before traffic starts and not changed while any request
+is in the block. The PHY ``col`` field carries the column in bursts, bits
+[5:0] as above.
+
+Transactions
+------------
+
+Requests
+~~~~~~~~
+
+Every AXI beat becomes one 32-byte request at the 32-byte block that holds the
+beat's address. Beat addresses follow AXI4 for INCR, WRAP and FIXED bursts
+and for every size from 1 to 32 bytes. A narrow or unaligned write beat writes
+only the bytes that both its lane and ``WSTRB`` select. A read beat returns
+the whole 32-byte block, so the lanes of a narrow beat carry the addressed
+bytes. Bursts must not cross a 4 KB boundary, as AXI4 requires. The block does
+not check this.
+
+Each port accepts up to 64 read and 32 write transactions at a time, counted
+from the address handshake to the last R beat or the B handshake. The port
+accepts W beats only for bursts whose AW handshake has completed, so
+``WREADY`` stays low while no accepted burst has beats left.
+
+Regions
+~~~~~~~
+
+Each port has eight regions (base page, limit page, read and write
+permission, enable, with 4 KB pages). A request passes when some enabled region
+holds its address with the permission it needs. A request that fails never
+reaches DRAM:
+
+- a read beat returns ``SLVERR`` with zero data;
+- a write beat is dropped, and the burst's B is ``SLVERR``.
+
+The other beats of the burst are served normally, also when the failing beat
+is in the middle of the burst. A write burst with at least one failing beat
+still writes its passing beats.
+
+Responses and ordering
+~~~~~~~~~~~~~~~~~~~~~~
+
+- B is sent once every beat of the burst has been admitted into a channel
+  queue or dropped by a region check. B responses of a port leave in AW
+  order.
+- R beats of one ID leave in AR order. Beats of different IDs may interleave.
+- ``RRESP`` and ``BRESP`` are ``OKAY`` or ``SLVERR``. ``RDATA`` is zero on
+  every ``SLVERR`` beat.
+
+Where requests meet on one 32-byte block, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a write, then a read or write from any port whose address handshake
+       follows the write's B handshake
+     - the later request sees the write
+   * - two writes of one port
+     - they take effect in AW order, whatever their IDs
+   * - a read and a write that overlap in time (the read's AR handshake
+       precedes the write's B handshake)
+     - the read returns the data before or after the write; the choice is
+       free and may differ per beat
+   * - two writes from different ports that overlap in time
+     - they take effect in one of the two orders, each as a whole 32-byte
+       request with its strobes; the order is free
+   * - two reads
+     - free to reorder; both return the same data unless a write meets them
+   * - a read that fails once at the PHY
+     - it is issued again and returns the data it would have returned the
+       first time, because no later write to its block can pass it
+   * - a read that fails twice
+     - the beat returns ``SLVERR`` with zero data
+   * - a frequency switch in hold or drain mode
+     - no request is lost, duplicated or reordered against the rules above
+
+Frequency switch
+----------------
+
+The block moves both channels between SP0, SP1 and SP2 on a software command
+(``CMD``) or on a step-down from the error policy. The sequence seen at the
+PHY interface is, on both channels together:
+
+1. Admission stops. The ports keep accepting into their buffers.
+2. In drain mode (``CTRL.DRAIN_MODE``), the queues are served until empty. In
+   hold mode, no further request is issued, and the queues keep their
+   requests.
+3. The block waits until no read is in flight. A read that fails here is
+   retried before the switch in drain mode, and after it in hold mode.
+4. The refresh credit is settled down to ``REFCFG.SETTLE`` with REFpb or REFab.
+5. All banks are precharged (PREAB).
+6. The MRW entries of the target table without the after flag are issued, each
+   followed by its delay.
+7. SRE. Then the PHY request (``PHY_REQ_FREQ``, target) to its acknowledge,
+   the complete clock generator handshake to the target, and the fall of the
+   PHY request to the fall of its acknowledge.
+8. The target timing table becomes active, then SRX, tXSR of the target table,
+   the MRW entries with the after flag, and admission opens.
+
+A software command and an error step-down are served one at a time. A
+step-down takes precedence over a pending software command for a higher rate.
+
+The switch overhead is counted from step 1 (in drain mode, from the cycle the
+queues are empty) to the first RD or WR at the new set point. The programmed
+waits (tRP, tRFCpb, tRFCab, tMRW, tMRD, the MRW delays, tSR, tXSR) and the
+handshake latencies (request to acknowledge and its return, each at the block's
+ports) are subtracted. The rest is at most 96 cycles.
+
+Initialization
+--------------
+
+After ``cresetn_i`` is released and ``CTRL.INIT_EN`` is set, the block:
+
+1. copies the table of ``CTRL.BOOT_SP``;
+2. runs a PHY request with ``PHY_REQ_INIT`` and the boot set point, with a
+   complete clock generator handshake to the boot set point inside it, as in
+   step 7 of a switch (the PHY resets the device);
+3. makes the boot table active and issues every valid MRW entry of it, after
+   and before flags alike, in table order;
+4. issues one REFab;
+5. sets ``STATUS.INIT_DONE``. Requests are admitted while ``CTRL.ADMIT_EN`` is
+   set.
+
+DRAM content is undefined after initialization.
+
+DRAM timing
+-----------
+
+Every timing parameter is a number of cycles at the set point of its table.
+A rule "A to B, t" means that B may be issued ``t`` or more cycles after A,
+counting A's cycle as zero. A value of 0 acts as 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Rule
+   * - tRCD
+     - ACT to RD or WR, same bank
+   * - tRP
+     - PRE to ACT or REFpb, same bank; PREAB to any ACT, REFpb or REFab
+   * - tRAS
+     - ACT to PRE, same bank
+   * - tRTP
+     - RD to PRE, same bank
+   * - tWR
+     - WR to PRE, same bank
+   * - tRRD
+     - ACT to ACT, any two banks
+   * - tFAW
+     - at most four ACTs in any tFAW cycles
+   * - tCCD_S, tCCD_L
+     - RD or WR to RD or WR, different or same bank group
+   * - tWTR
+     - WR to RD, any banks
+   * - tRTW
+     - RD to WR, any banks
+   * - tRFCpb
+     - REFpb to ACT or REFpb of the same bank
+   * - tpbR2pbR
+     - REFpb to REFpb, different banks
+   * - tRFCab
+     - REFab to any command
+   * - tMRW, tMRD
+     - MRW to MRW, MRW to any other command
+   * - tCKE, tXP
+     - PDE to PDX, PDX to any command
+   * - tSR, tXSR
+     - SRE to SRX, SRX to any command
+   * - tREFIpb
+     - average interval between REFpb commands
+
+Further rules:
+
+- ACT needs a closed bank, RD, WR and PRE an open one, REFpb a closed one, and
+  REFab and SRE all banks closed.
+- PREAB counts as a PRE of every open bank for tRAS, tRTP and tWR. A PRE
+  counts for tRP before a REFab, and a REFpb counts for tRFCpb before a
+  REFab.
+- The two slots of one cycle never address the same bank. PREAB, REFab, MRW,
+  PDE, PDX, SRE and SRX are issued only in a cycle with no column command.
+- In power-down only PDX is issued, and in self-refresh only SRX (besides the
+  handshakes).
+- The block keeps a refresh credit per channel, from eight REFpb pulled in to
+  eight postponed, and visits the banks in the fixed order 0 to 15 (index
+  ``{bg, bank}``). A REFab counts as one full round. ``REFCFG.SETTLE`` is
+  limited to -8 to +6, and settling uses REFab when three or more refreshes
+  are owed.
+- The n-th per-bank refresh of a bank follows the (n-1)-th within
+  33 tREFIpb of the active set point, in absolute time, with time in
+  self-refresh not counted. A REFab refreshes every bank. The first refresh of
+  each bank is counted from the REFab of initialization.
+
+Error policy
+------------
+
+Each channel counts PHY read errors (``phy_rd_err_i``) in fixed windows of
+``ERRCFG.WINDOW`` cycles, each flag once. When the count in a window exceeds
+``ERRCFG.THRESH``, the block raises ``INT_STATUS.STEP_DOWN`` once for that
+window. With ``CTRL.AUTO_STEP_DOWN`` set and the active set point above SP2,
+it also switches down one set point. At SP2 it sets ``STATUS.ERR_AT_FLOOR``
+instead.
+
+Quality of service
+------------------
+
+Each channel admits at most one request per cycle. A token bucket per port
+holds up to ``QOS_BURST`` tokens and gains ``QOS_RATE`` tokens per cycle
+(8.8 fixed point). Each admission costs one token, so a port admitted on both
+channels in one cycle pays two. A port with a token or more is within budget.
+Admission follows this precedence on each channel:
+
+1. a port whose request has waited ``STARVE_BOUND`` cycles;
+2. an urgent request of the real-time port, or of a general port within
+   budget;
+3. ports within budget, shared by weighted deficit in proportion to
+   ``QOS_WEIGHT``;
+4. ports over budget, only in cycles no port within budget can use.
+
+The bucket is empty after reset and never falls below minus two tokens, so
+idle slots used while over budget build no lasting debt. A weight or a
+starvation bound of zero acts as one. A request is admitted within
+``STARVE_BOUND`` plus 3 of the cycles in which its channel had queue space
+and admission was open. A change of a QoS register takes effect one cycle
+after it reaches the controller clock.
+
+A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
+and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
+left. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
+and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
+admission, zero meaning none.
+
+Resets of one domain
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset alone
+     - Effect
+   * - ``aresetn_i[p]``
+     - The port drops requests not yet admitted, waits until none of its
+       reads is in flight and discards their data. Admitted writes complete to
+       DRAM, so a write burst interrupted by the reset may be written in part.
+       Every AXI ``READY`` of the port stays low until both halves of the port
+       are out of reset. Other ports are not affected.
+   * - ``cresetn_i``
+     - The queues are lost and the device is initialized again, so DRAM
+       content is undefined. Each port completes every accepted transaction
+       with ``SLVERR``: remaining R beats with zero data, and B after the
+       remaining W beats of the burst have been accepted and discarded.
+       ``AWREADY`` and ``ARREADY`` stay low until initialization ends.
+   * - ``presetn_i``
+     - Registers return to their reset values, which closes admission. The
+       block keeps refreshing with its active timing, so DRAM content
+       survives. A switch that has not yet copied its table is dropped, and
+       one that has runs to its end. Traffic resumes when software sets
+       ``CTRL.ADMIT_EN`` again.
+
+No port accepts a transfer while the logic behind it is in reset.
+
+Registers
+---------
+
+Registers are 32 bits wide. Reads of an address not listed return zero with
+``PSLVERR``, and writes to it are ignored with ``PSLVERR``. Writes to
+read-only fields are ignored. A write to the timing or MRW table of a set point
+is refused with ``PSLVERR`` while that table is locked by a switch or
+initialization, or when it belongs to the active set point after
+``STATUS.INIT_DONE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - CTRL
+     - RW
+     - [0] ADMIT_EN (0), [1] HASH_EN (0), [2] DRAIN_MODE (0), [3]
+       AUTO_STEP_DOWN (0), [4] REFRESH_EN (1), [5] INIT_EN (0), [9:8] BOOT_SP
+       (0)
+   * - 0x004
+     - STATUS
+     - RO
+     - [1:0] CUR_SP, [2] INIT_DONE, [3] SWITCH_BUSY, [4] SELF_REFRESH, [6:5]
+       POWER_DOWN per channel, [7] WM_TIMEOUT, [8] ERR_AT_FLOOR, [9]
+       CMD_PENDING
+   * - 0x008
+     - CMD
+     - WO
+     - [1:0] OP (1 switch, 2 self-refresh entry, 3 self-refresh exit), [5:4] SP.
+       Refused with ``PSLVERR`` while CMD_PENDING is set
+   * - 0x00C
+     - INT_STATUS
+     - W1C
+     - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED
+   * - 0x010
+     - INT_ENABLE
+     - RW
+     - same bits (0). ``irq_o`` is the OR of the enabled status bits
+   * - 0x014
+     - WATERMARK
+     - RW
+     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8)
+   * - 0x018
+     - URGENCY
+     - RW
+     - [7:0] THRESH (4), [31:16] QUEUE_WAIT, cycles, zero none (1024)
+   * - 0x01C
+     - PAGE
+     - RW
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0)
+   * - 0x020
+     - REFCFG
+     - RW
+     - [4:0] SETTLE, two's complement credit (0)
+   * - 0x024
+     - ERRCFG_WINDOW
+     - RW
+     - [23:0] WINDOW (65536)
+   * - 0x028
+     - ERRCFG_THRESH
+     - RW
+     - [15:0] THRESH (16)
+   * - 0x02C
+     - PD_IDLE
+     - RW
+     - [15:0] cycles, zero never (0)
+   * - 0x030
+     - SR_IDLE
+     - RW
+     - [23:0] cycles, zero never (0)
+   * - 0x034
+     - RT_PREFETCH
+     - RW
+     - [7:0] WATERMARK (0), [31:16] TIMEOUT, cycles (4096)
+   * - 0x038
+     - ERR_COUNT
+     - RO
+     - [15:0] channel 0, [31:16] channel 1, errors in the current window
+   * - 0x03C
+     - RT_LIMIT
+     - RW
+     - [8:0] beats the real-time port may have accepted and not yet
+       returned (160)
+
+Per port ``p`` (0 to 3) at ``0x100 + 0x80 * p``. The registers of a port that
+the variant does not have read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - +0x00
+     - QOS_RATE
+     - RW
+     - [15:0] tokens per cycle, 8.8 fixed point (0x0100)
+   * - +0x04
+     - QOS_BURST
+     - RW
+     - [15:0] tokens (64)
+   * - +0x08
+     - QOS_WEIGHT
+     - RW
+     - [7:0] WEIGHT (1), [13:8] HIT_CAP, row hits in a streak (16)
+   * - +0x0C
+     - STARVE_BOUND
+     - RW
+     - [15:0] cycles (256)
+   * - +0x10
+     - PORT_DEADLINE
+     - RW
+     - [7:0] units of 16 cycles, zero none (0)
+   * - +0x40 + 8n
+     - REGION_BASE n
+     - RW
+     - [19:0] BASE page, [28] ENABLE, [29] READ, [30] WRITE (region 0: 0
+       with ENABLE, READ and WRITE set; others 0)
+   * - +0x44 + 8n
+     - REGION_LIMIT n
+     - RW
+     - [19:0] LIMIT page, inclusive (region 0: 0xFFFFF; others 0)
+
+Timing tables at ``0x400 + 0x80 * sp`` for SP0 to SP2, one parameter per
+register in bits [7:0] (tREFIpb in [11:0]):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Parameter
+     - SP0
+     - SP1
+     - SP2
+   * - +0x00
+     - tRCD
+     - 6
+     - 3
+     - 2
+   * - +0x04
+     - tRP
+     - 6
+     - 3
+     - 2
+   * - +0x08
+     - tRAS
+     - 14
+     - 7
+     - 4
+   * - +0x0C
+     - tRTP
+     - 3
+     - 2
+     - 1
+   * - +0x10
+     - tWR
+     - 14
+     - 7
+     - 4
+   * - +0x14
+     - tRRD
+     - 2
+     - 1
+     - 1
+   * - +0x18
+     - tFAW
+     - 7
+     - 4
+     - 2
+   * - +0x1C
+     - tCCD_S
+     - 1
+     - 1
+     - 1
+   * - +0x20
+     - tCCD_L
+     - 2
+     - 1
+     - 1
+   * - +0x24
+     - tWTR
+     - 8
+     - 4
+     - 2
+   * - +0x28
+     - tRTW
+     - 4
+     - 3
+     - 2
+   * - +0x2C
+     - tRFCpb
+     - 29
+     - 15
+     - 8
+   * - +0x30
+     - tRFCab
+     - 68
+     - 34
+     - 17
+   * - +0x34
+     - tpbR2pbR
+     - 29
+     - 15
+     - 8
+   * - +0x38
+     - tMRW
+     - 4
+     - 2
+     - 1
+   * - +0x3C
+     - tMRD
+     - 5
+     - 3
+     - 2
+   * - +0x40
+     - tXP
+     - 3
+     - 2
+     - 1
+   * - +0x44
+     - tCKE
+     - 3
+     - 2
+     - 1
+   * - +0x48
+     - tXSR
+     - 70
+     - 35
+     - 18
+   * - +0x4C
+     - tSR
+     - 5
+     - 3
+     - 2
+   * - +0x50
+     - tREFIpb
+     - 78
+     - 39
+     - 19
+
+MRW tables at ``0x600 + 0x40 * sp``, eight entries of one register each at
+``+4 * n``: [7:0] MR address, [15:8] MR value, [23:16] delay in cycles after
+the command, [30] AFTER (issued after the clock change), [31] VALID. The reset
+value is 0. The block gives the entries no meaning of its own.
