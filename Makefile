@@ -4,7 +4,7 @@ BUILD := build
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(TEST_DIR)/results.txt
 
-UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh
+UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched
 TOP_TESTS :=
 
 VERILATOR ?= verilator
@@ -126,7 +126,7 @@ unit-common: $(UNIT_COMMON_BIN)
 	done
 
 # UNIT AND TOP BENCHES
-include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk
+include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk
 
 # MODEL
 model:
@@ -134,3 +134,55 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS
+# The OpenROAD flow runs where it is installed, with syn/config.mk as its
+# design config and every output under build/syn. synth-unit takes
+# UNIT=<module> and, optionally, UNIT_PARAMS="NAME=VALUE ...". pnr lays out
+# each design in PNR_DESIGNS, with parameters from PNR_PARAMS_<design>.
+SYN_DIR := $(BUILD)/syn
+SYN_CORES ?= 2
+UNIT ?=
+UNIT_PARAMS ?=
+PNR_DESIGNS ?= fy_lpddrc_p4
+
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)) \
+	NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth synth-unit pnr
+
+# Synthesize $(1) with parameters $(2) from scratch, then time it. Fails on
+# negative setup slack at the slow corner.
+define syn_run
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_DIR)/$(1).summary
+	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" clean_synth
+	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" synth
+	FY_SUMMARY=$(abspath $(SYN_DIR)/$(1).summary) $(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" \
+	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=2_timing
+	@test -s $(SYN_DIR)/$(1).summary || { echo "$(1): no timing summary"; exit 1; }
+	@cat $(SYN_DIR)/$(1).summary
+	@awk -F': ' '/^worst setup slack/ { found = 1; if ($$2 < 0) bad = 1 } \
+	  END { if (!found) print "$(1): slack missing from summary"; exit (!found || bad) }' \
+	  $(SYN_DIR)/$(1).summary
+endef
+
+synth:
+	$(call syn_run,fy_lpddrc_p4,)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
+	$(call syn_run,$(UNIT),$(UNIT_PARAMS))
+
+pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+
+pnr-%:
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_DIR)/$*.signoff
+	$(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" finish
+	FY_SUMMARY=$(abspath $(SYN_DIR)/$*.signoff) $(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" \
+	  run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=7_signoff
+	@test -s $(SYN_DIR)/$*.signoff || { echo "$*: no signoff summary"; exit 1; }
+	@cat $(SYN_DIR)/$*.signoff
+	@grep -qx 'result: PASS' $(SYN_DIR)/$*.signoff

@@ -573,7 +573,10 @@ after it reaches the controller clock.
 
 A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
-left. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
+left. An urgent entry is served ahead of row hits and of the write-drain
+watermarks. A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
+cycles turns the channel to writes until one write is issued. With
+``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
 and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
 admission, zero meaning none.
 

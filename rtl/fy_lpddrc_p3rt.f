@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/fy_pkg.sv
+rtl/sched/fy_sched_pkg.sv
 rtl/common/fy_sync.sv
 rtl/common/fy_reset_sync.sv
 rtl/common/fy_async_fifo.sv
@@ -9,3 +10,9 @@ rtl/qos/fy_qos_bucket.sv
 rtl/qos/fy_qos_arb.sv
 rtl/qos/fy_qos.sv
 rtl/refresh/fy_refresh.sv
+rtl/sched/fy_sched_bank.sv
+rtl/sched/fy_sched_timing.sv
+rtl/sched/fy_sched_stage1.sv
+rtl/sched/fy_sched_pick.sv
+rtl/sched/fy_sched_dir.sv
+rtl/sched/fy_sched.sv

@@ -1,0 +1,42 @@
+# SCHEDULER UNIT BENCH
+UNIT_SCHED_DIR := $(BUILD)/sched
+UNIT_SCHED_BIN := $(UNIT_SCHED_DIR)/obj/Vtb_fy_sched
+UNIT_SCHED_RTL := rtl/common/fy_pkg.sv rtl/sched/fy_sched_pkg.sv rtl/sched/fy_sched_bank.sv \
+	rtl/sched/fy_sched_timing.sv rtl/sched/fy_sched_stage1.sv rtl/sched/fy_sched_dir.sv \
+	rtl/sched/fy_sched_pick.sv rtl/sched/fy_sched.sv
+UNIT_SCHED_RAND_SEEDS ?= 1 2 3
+UNIT_SCHED_MIX_SEEDS ?= 1 2 3 4 5 6 7 8
+UNIT_SCHED_RESET_SEEDS ?= 1 2 3
+
+
+.PHONY: unit-sched lint-sched
+
+$(UNIT_SCHED_BIN): $(UNIT_SCHED_RTL) rtl/common/fy_assert.svh dv/unit/sched/tb_fy_sched.sv
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-WIDTH --build-jobs $(JOBS) -Mdir $(UNIT_SCHED_DIR)/obj --top-module tb_fy_sched \
+	  +incdir+rtl/common $(UNIT_SCHED_RTL) dv/unit/sched/tb_fy_sched.sv
+
+lint-sched:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +incdir+rtl/common $(UNIT_SCHED_RTL) \
+	  --top-module fy_sched
+	$(SLANG) +incdir+rtl/common $(UNIT_SCHED_RTL) --top fy_sched
+
+# Each run must end with TEST PASSED. seq and rand fail below their
+# utilization targets, and b2b fails unless one bank takes column commands
+# on consecutive cycles.
+define unit_sched_run
+	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2).log; \
+	$(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
+	  || { tail -n 20 $$log; echo "unit-sched $(1) seed $(2): FAIL"; exit 1; }; \
+	grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-sched $(1) seed $(2): FAIL"; exit 1; }; \
+	grep '^column commands' $$log; \
+	echo "unit-sched $(1) seed $(2): PASS"
+endef
+
+unit-sched: $(UNIT_SCHED_BIN)
+	@set -e; $(call unit_sched_run,seq,1,+cycles=20000)
+	@set -e; for s in $(UNIT_SCHED_RAND_SEEDS); do $(call unit_sched_run,rand,$$s,+cycles=20000); done
+	@set -e; $(call unit_sched_run,seqrand,1,+cycles=20000)
+	@set -e; $(call unit_sched_run,b2b,1,+cycles=5000)
+	@set -e; for s in $(UNIT_SCHED_MIX_SEEDS); do $(call unit_sched_run,mix,$$s,+cycles=30000); done
+	@set -e; for s in $(UNIT_SCHED_RESET_SEEDS); do $(call unit_sched_run,reset,$$s,+cycles=20000); done

@@ -1,0 +1,1176 @@
+// Unit testbench of the command scheduler with a queue model, a refresh model and a timing checker.
+module tb_fy_sched;
+  import fy_pkg::*;
+
+  localparam int unsigned DEPTH = QUEUE_DEPTH;
+  localparam int unsigned RD_LATENCY = 10;  // RD pick to done, PHY latency 8 plus return
+  localparam int unsigned REF_LIMIT_INTERVALS = 33;
+  localparam longint NEVER = -1000000;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5625 clk = ~clk;
+  end
+
+  // DUT SIGNALS
+  timing_t                                   timing;
+  ctrl_cfg_t                                 cfg;
+  port_cfg_t    [  MAX_PORTS-1:0]            port_cfg;
+  queue_entry_t [      DEPTH-1:0]            entry;
+  logic         [      DEPTH-1:0][DEPTH-1:0] older;
+  logic         [  QUEUE_IDX_W:0]            write_count;
+  logic                                      col_valid;
+  logic         [QUEUE_IDX_W-1:0]            col_idx;
+  logic                                      wdb_rd_en;
+  logic         [QUEUE_IDX_W-1:0]            wdb_rd_idx;
+  logic         [ AXI_DATA_W-1:0]            wdb_rd_data;
+  logic         [ AXI_STRB_W-1:0]            wdb_rd_strb;
+  logic                                      tag_valid;
+  logic         [QUEUE_IDX_W-1:0]            tag_idx;
+  logic                                      ref_pending;
+  logic                                      ref_urgent;
+  logic                                      ref_pullin;
+  logic         [     BANK_W-1:0]            ref_bank;
+  logic                                      ref_all;
+  logic                                      ref_done;
+  logic                                      refab_done;
+  logic                                      hold;
+  logic                                      inj_valid;
+  phy_cmd_t                                  inj_cmd;
+  logic                                      inj_ready;
+  logic                                      banks_idle;
+  phy_cmd_t     [            1:0]            phy_cmd;
+  logic                                      phy_wr_valid;
+  logic         [ AXI_DATA_W-1:0]            phy_wr_data;
+  logic         [ AXI_STRB_W-1:0]            phy_wr_strb;
+
+  fy_sched #(
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .timing_i      (timing),
+      .cfg_i         (cfg),
+      .port_cfg_i    (port_cfg),
+      .entry_i       (entry),
+      .older_i       (older),
+      .write_count_i (write_count),
+      .col_valid_o   (col_valid),
+      .col_idx_o     (col_idx),
+      .wdb_rd_en_o   (wdb_rd_en),
+      .wdb_rd_idx_o  (wdb_rd_idx),
+      .wdb_rd_data_i (wdb_rd_data),
+      .wdb_rd_strb_i (wdb_rd_strb),
+      .tag_valid_o   (tag_valid),
+      .tag_idx_o     (tag_idx),
+      .ref_pending_i (ref_pending),
+      .ref_urgent_i  (ref_urgent),
+      .ref_pullin_i  (ref_pullin),
+      .ref_bank_i    (ref_bank),
+      .ref_all_i     (ref_all),
+      .ref_done_o    (ref_done),
+      .refab_done_o  (refab_done),
+      .hold_i        (hold),
+      .inj_valid_i   (inj_valid),
+      .inj_cmd_i     (inj_cmd),
+      .inj_ready_o   (inj_ready),
+      .banks_idle_o  (banks_idle),
+      .phy_cmd_o     (phy_cmd),
+      .phy_wr_valid_o(phy_wr_valid),
+      .phy_wr_data_o (phy_wr_data),
+      .phy_wr_strb_o (phy_wr_strb)
+  );
+
+  // TEST KNOBS
+  string       test_name;
+  int unsigned run_cycles;
+  int unsigned watchdog;
+  int unsigned rearm_pct;  // read returns that fail once, percent
+  int unsigned urgent_pct;  // requests with a short deadline, percent
+  int unsigned hazard_rows;  // small address space for same-block hazards, zero off
+  int unsigned admit_pct;  // cycles that offer a request, percent
+  bit          sequencer_on;  // hold windows, switch and power-down sequences
+  bit          reset_on;  // controller reset in mid-traffic
+  longint      measure_from;
+  longint      measure_to;
+  real         util_target;
+
+  // STATISTICS
+  longint      cycle;
+  int unsigned errors;
+  longint      col_in_window;
+  longint      act_count;
+  longint      pre_count;
+  longint      refpb_count;
+  longint      refab_count;
+  longint      idle_pre_count;
+  longint      pullin_count;
+  longint      served;
+  longint      admitted;
+  longint      rearmed;
+  longint      same_bank_b2b;
+  int unsigned resets_done;
+  int unsigned sequences_done;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int unsigned eff(input logic [TIMER_W-1:0] value);
+    return (value == 0) ? 1 : int'(value);
+  endfunction
+
+  function automatic int unsigned refresh_interval();
+    return (timing.t_refipb == 0) ? 1 : int'(timing.t_refipb);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TRAFFIC SOURCE
+  typedef struct {
+    bit          write;
+    int unsigned port;
+    dram_addr_t  addr;
+    int          deadline;  // cycles, negative none
+  } request_t;
+
+  request_t        pending_requests                                                 [        $];
+  int unsigned     seq_next                                                         [MAX_PORTS];
+  longint unsigned seq_base                                                         [MAX_PORTS];
+  int unsigned     seq_port;
+  bit              admit_enable;
+  bit              first_after_reset;  // next queue step is the first after a reset
+  int              first_after_reset_slot;
+
+  // Sequential streams decode through the address map, channel bit zero.
+  function automatic dram_addr_t decode(input longint unsigned byte_addr);
+    logic [BURST_ADDR_W-1:0] baddr;
+    baddr = BURST_ADDR_W'(byte_addr >> BURST_OFFSET_W);
+    return addr_decode(baddr, 1'b0);
+  endfunction
+
+  function automatic void refill();
+    request_t request;
+    longint unsigned byte_addr;
+    while (pending_requests.size() < 8) begin
+      request = '{write: 1'b0, port: 0, addr: '0, deadline: -1};
+      if (test_name == "seq" || test_name == "seqrand") begin
+        // One 2 KB read per port in turn, 32 requests per channel.
+        request.port = seq_port;
+        for (int k = 0; k < 32; k++) begin
+          // Channel 0 blocks of the 2 KB transfer: bit 8 stays zero.
+          byte_addr = longint'(seq_base[seq_port]) + longint'(seq_next[seq_port]) * 2048 +
+              ((k / 8) * 512) + (k % 8) * 32;
+          request.addr = decode(byte_addr);
+          pending_requests.push_back(request);
+        end
+        if (test_name == "seq") begin
+          seq_next[seq_port]++;
+        end else begin
+          seq_next[seq_port] = $urandom_range(0, (1 << 20) - 1);
+        end
+        seq_port = (seq_port + 1) % MAX_PORTS;
+      end else if (test_name == "b2b") begin
+        // One bank, one row, reads only.
+        for (int k = 0; k < 64; k++) begin
+          request.addr = '{row: 16'h0123, bank: 2'd1, bg: 2'd2, col: COL_W'(k)};
+          pending_requests.push_back(request);
+        end
+      end else begin
+        // 64-byte requests, two bursts in one row, 2:1 reads to writes.
+        request.write = ($urandom_range(0, 2) == 0);
+        request.port = $urandom_range(0, MAX_PORTS - 1);
+        request.addr.bg = $urandom_range(0, 3);
+        request.addr.bank = $urandom_range(0, 3);
+        if (hazard_rows != 0) begin
+          request.addr.row = ROW_W'($urandom_range(0, hazard_rows - 1));
+          request.addr.col = COL_W'($urandom_range(0, 3) * 2);
+        end else begin
+          request.addr.row = ROW_W'($urandom);
+          request.addr.col = COL_W'($urandom_range(0, 31) * 2);
+        end
+        if ($urandom_range(0, 99) < urgent_pct) begin
+          request.deadline = $urandom_range(20, 200);
+        end
+        pending_requests.push_back(request);
+        request.addr.col[0] = 1'b1;
+        pending_requests.push_back(request);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // QUEUE MODEL
+  // Behaves like the command queue as seen by the scheduler: age order,
+  // dependency vectors from the 32-byte address match, write leave at WR,
+  // read leave when its data returns, re-arm with the old age.
+  typedef struct {
+    longint due;
+    int     idx;
+  } return_t;
+
+  bit                      q_valid    [DEPTH];
+  bit                      q_write    [DEPTH];
+  bit                      q_issued   [DEPTH];
+  bit                      q_retried  [DEPTH];
+  bit                      q_urgent   [DEPTH];
+  int unsigned             q_port     [DEPTH];
+  dram_addr_t              q_addr     [DEPTH];
+  longint                  q_stamp    [DEPTH];
+  bit          [DEPTH-1:0] q_deps     [DEPTH];
+  int                      q_deadline [DEPTH];
+  longint                  q_wait     [DEPTH];
+  longint                  q_admitted [DEPTH];
+  bit          [    255:0] q_data     [DEPTH];
+  bit          [     31:0] q_strb     [DEPTH];
+  longint                  stamp_next;
+  return_t                 returns    [    $];
+  bit                      hold_model;
+
+  function automatic bit same_block(input dram_addr_t a, input dram_addr_t b);
+    return a == b;
+  endfunction
+
+  function automatic void queue_clear();
+    for (int i = 0; i < DEPTH; i++) begin
+      q_valid[i]  = 1'b0;
+      q_issued[i] = 1'b0;
+      q_urgent[i] = 1'b0;
+      q_deps[i]   = '0;
+    end
+    returns.delete();
+  endfunction
+
+  function automatic bit bank_has_entry(input int b);
+    for (int i = 0; i < DEPTH; i++) begin
+      if (q_valid[i] && int'(bank_index(q_addr[i].bg, q_addr[i].bank)) == b) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void leave(input int idx);
+    q_valid[idx] = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      q_deps[i][idx] = 1'b0;
+    end
+    served++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHECKER STATE
+  typedef struct {
+    longint     due;
+    bit         write;
+    dram_addr_t addr;
+    bit [255:0] data;
+    bit [31:0]  strb;
+  } expect_col_t;
+
+  expect_col_t             expect_col                                             [        $];
+  expect_col_t             expect_data                                            [        $];
+
+  bit                      bank_open                                              [NUM_BANKS];
+  logic        [ROW_W-1:0] bank_row                                               [NUM_BANKS];
+  longint                  last_act                                               [NUM_BANKS];
+  longint                  last_pre                                               [NUM_BANKS];
+  longint                  last_rd                                                [NUM_BANKS];
+  longint                  last_wr                                                [NUM_BANKS];
+  longint                  last_refpb                                             [NUM_BANKS];
+  longint                  refresh_age                                            [NUM_BANKS];
+  longint                  last_col_bg                                            [        4];
+  longint                  act_history                                            [        $];
+  longint                  last_act_any;
+  longint                  last_rd_any;
+  longint                  last_wr_any;
+  longint                  last_refpb_any;
+  int                      last_refpb_bank;
+  longint                  last_preab;
+  longint                  last_refab;
+  longint                  last_mrw;
+  longint                  last_pde;
+  longint                  last_pdx;
+  longint                  last_sre;
+  longint                  last_srx;
+  int                      power_state;  // 0 active, 1 power-down, 2 self-refresh
+  longint                  last_col_cycle;
+  int                      last_col_bank;
+
+  function automatic void checker_clear();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b]   = 1'b0;
+      bank_row[b]    = '0;
+      last_act[b]    = NEVER;
+      last_pre[b]    = NEVER;
+      last_rd[b]     = NEVER;
+      last_wr[b]     = NEVER;
+      last_refpb[b]  = NEVER;
+      refresh_age[b] = 0;
+    end
+    for (int g = 0; g < 4; g++) begin
+      last_col_bg[g] = NEVER;
+    end
+    act_history.delete();
+    expect_col.delete();
+    expect_data.delete();
+    last_act_any    = NEVER;
+    last_rd_any     = NEVER;
+    last_wr_any     = NEVER;
+    last_refpb_any  = NEVER;
+    last_refpb_bank = -1;
+    last_preab      = NEVER;
+    last_refab      = NEVER;
+    last_mrw        = NEVER;
+    last_pde        = NEVER;
+    last_pdx        = NEVER;
+    last_sre        = NEVER;
+    last_srx        = NEVER;
+    power_state     = 0;
+    last_col_cycle  = NEVER;
+    last_col_bank   = -1;
+  endfunction
+
+  function automatic void need(input string rule, input string cmd, input longint since,
+                               input logic [TIMER_W-1:0] value);
+    if (cycle - since < eff(value)) begin
+      fail($sformatf("%s violates %s (%0d cycles, needs %0d)", cmd, rule, cycle - since, eff(value)
+           ));
+    end
+  endfunction
+
+  // Rules that hold from a command to every later command.
+  function automatic void need_any(input string cmd, input bit is_mrw);
+    need("tRFCab", cmd, last_refab, timing.t_rfcab);
+    need("tXP", cmd, last_pdx, timing.t_xp);
+    need("tXSR", cmd, last_srx, timing.t_xsr);
+    if (!is_mrw) begin
+      need("tMRD", cmd, last_mrw, timing.t_mrd);
+    end
+  endfunction
+
+  function automatic void check_row_command(input phy_cmd_t command, input bit column_too);
+    int    b;
+    string name;
+    int    in_window;
+    b = int'(bank_index(command.bg, command.bank));
+    name = command.cmd.name();
+    if (power_state == 1 && command.cmd != CMD_PDX) begin
+      fail($sformatf("%s in power-down", name));
+    end
+    if (power_state == 2 && command.cmd != CMD_SRX) begin
+      fail($sformatf("%s in self-refresh", name));
+    end
+    if (column_too && !(command.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB})) begin
+      fail($sformatf("%s with a column command in the same cycle", name));
+    end
+    need_any(name, command.cmd == CMD_MRW);
+    unique case (command.cmd)
+      CMD_ACT: begin
+        if (bank_open[b]) fail($sformatf("ACT to open bank %0d", b));
+        need("tRP", name, last_pre[b], timing.t_rp);
+        need("tRP after PREAB", name, last_preab, timing.t_rp);
+        need("tRFCpb", name, last_refpb[b], timing.t_rfcpb);
+        need("tRRD", name, last_act_any, timing.t_rrd);
+        in_window = 1;
+        foreach (act_history[k]) begin
+          if (cycle - act_history[k] < eff(timing.t_faw)) in_window++;
+        end
+        if (in_window > 4) fail($sformatf("ACT violates tFAW (%0d in window)", in_window));
+        act_history.push_back(cycle);
+        if (act_history.size() > 8) void'(act_history.pop_front());
+        bank_open[b] = 1'b1;
+        bank_row[b]  = command.row;
+        last_act[b]  = cycle;
+        last_act_any = cycle;
+        act_count++;
+      end
+      CMD_PRE: begin
+        if (!bank_open[b]) fail($sformatf("PRE to closed bank %0d", b));
+        need("tRAS", name, last_act[b], timing.t_ras);
+        need("tRTP", name, last_rd[b], timing.t_rtp);
+        need("tWR", name, last_wr[b], timing.t_wr);
+        bank_open[b] = 1'b0;
+        last_pre[b]  = cycle;
+        pre_count++;
+        if (!bank_has_entry(b)) idle_pre_count++;
+      end
+      CMD_PREAB: begin
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          if (bank_open[k]) begin
+            need("tRAS", "PREAB", last_act[k], timing.t_ras);
+            need("tRTP", "PREAB", last_rd[k], timing.t_rtp);
+            need("tWR", "PREAB", last_wr[k], timing.t_wr);
+          end
+          bank_open[k] = 1'b0;
+        end
+        last_preab = cycle;
+      end
+      CMD_REFPB: begin
+        if (bank_open[b]) fail($sformatf("REFpb to open bank %0d", b));
+        need("tRP", name, last_pre[b], timing.t_rp);
+        need("tRP after PREAB", name, last_preab, timing.t_rp);
+        need("tRFCpb", name, last_refpb[b], timing.t_rfcpb);
+        if (last_refpb_bank != b) begin
+          need("tpbR2pbR", name, last_refpb_any, timing.t_pbr2pbr);
+        end
+        last_refpb[b]   = cycle;
+        last_refpb_any  = cycle;
+        last_refpb_bank = b;
+        refresh_age[b]  = 0;
+        refpb_count++;
+        if (ref_credit < 0) pullin_count++;
+      end
+      CMD_REFAB: begin
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          if (bank_open[k]) fail($sformatf("REFab with bank %0d open", k));
+          refresh_age[k] = 0;
+        end
+        need("tRP after PREAB", name, last_preab, timing.t_rp);
+        last_refab = cycle;
+        refab_count++;
+      end
+      CMD_MRW: begin
+        need("tMRW", name, last_mrw, timing.t_mrw);
+        last_mrw = cycle;
+      end
+      CMD_PDE: begin
+        last_pde = cycle;
+        power_state = 1;
+      end
+      CMD_PDX: begin
+        if (power_state != 1) fail("PDX outside power-down");
+        need("tCKE", name, last_pde, timing.t_cke);
+        last_pdx = cycle;
+        power_state = 0;
+      end
+      CMD_SRE: begin
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          if (bank_open[k]) fail($sformatf("SRE with bank %0d open", k));
+        end
+        last_sre = cycle;
+        power_state = 2;
+      end
+      CMD_SRX: begin
+        if (power_state != 2) fail("SRX outside self-refresh");
+        need("tSR", name, last_sre, timing.t_sr);
+        last_srx = cycle;
+        power_state = 0;
+      end
+      default: fail($sformatf("row slot carries %s", name));
+    endcase
+  endfunction
+
+  function automatic void check_col_command(input phy_cmd_t command);
+    int          b;
+    int          g;
+    string       name;
+    expect_col_t expected;
+    b = int'(bank_index(command.bg, command.bank));
+    g = int'(command.bg);
+    name = command.cmd.name();
+    if (power_state != 0) fail($sformatf("%s outside the active state", name));
+    if (!bank_open[b]) fail($sformatf("%s to closed bank %0d", name, b));
+    need_any(name, 1'b0);
+    need("tRCD", name, last_act[b], timing.t_rcd);
+    for (int k = 0; k < 4; k++) begin
+      need((k == g) ? "tCCD_L" : "tCCD_S", name, last_col_bg[k],
+           (k == g) ? timing.t_ccd_l : timing.t_ccd_s);
+    end
+    if (command.cmd == CMD_RD) begin
+      need("tWTR", name, last_wr_any, timing.t_wtr);
+      last_rd[b]  = cycle;
+      last_rd_any = cycle;
+    end else begin
+      need("tRTW", name, last_rd_any, timing.t_rtw);
+      last_wr[b]  = cycle;
+      last_wr_any = cycle;
+    end
+    last_col_bg[g] = cycle;
+    if (last_col_cycle == cycle - 1 && last_col_bank == b) begin
+      same_bank_b2b++;
+    end
+    last_col_cycle = cycle;
+    last_col_bank  = b;
+    if (cycle >= measure_from && cycle < measure_to) begin
+      col_in_window++;
+    end
+
+    // The command must serve the request that was picked, in its open row.
+    if (expect_col.size() == 0) begin
+      fail($sformatf("%s with no pick", name));
+      return;
+    end
+    expected = expect_col.pop_front();
+    if (expected.due != cycle) fail($sformatf("%s appears at the wrong cycle", name));
+    if (expected.write != (command.cmd == CMD_WR) || expected.addr.bg != command.bg ||
+        expected.addr.bank != command.bank || expected.addr.col != command.col) begin
+      fail($sformatf("%s bank %0d col %0d does not match the picked entry", name, b, command.col));
+    end
+    if (bank_row[b] != expected.addr.row) begin
+      fail($sformatf(
+           "%s to bank %0d row %h serves a request for row %h",
+           name,
+           b,
+           bank_row[b],
+           expected.addr.row
+           ));
+    end
+    if (command.cmd == CMD_WR) begin
+      expected.due = cycle + PHY_WDATA_DELAY;
+      expect_data.push_back(expected);
+    end
+  endfunction
+
+  function automatic void check_phy();
+    bit column;
+    column = (phy_cmd[1].cmd != CMD_NOP);
+    if (!(phy_cmd[1].cmd inside {CMD_NOP, CMD_RD, CMD_WR})) begin
+      fail($sformatf("column slot carries %s", phy_cmd[1].cmd.name()));
+    end
+    if (column && (phy_cmd[0].cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) && bank_index(
+            phy_cmd[0].bg, phy_cmd[0].bank
+        ) == bank_index(
+            phy_cmd[1].bg, phy_cmd[1].bank
+        )) begin
+      fail("both slots address one bank");
+    end
+    if (phy_cmd[0].cmd != CMD_NOP) begin
+      check_row_command(phy_cmd[0], column);
+    end
+    if (column) begin
+      check_col_command(phy_cmd[1]);
+    end
+    if (expect_col.size() != 0 && expect_col[0].due < cycle) begin
+      fail("a picked column command never reached the PHY");
+      void'(expect_col.pop_front());
+    end
+
+    // Write data one cycle after its WR.
+    if (phy_wr_valid) begin
+      if (expect_data.size() == 0 || expect_data[0].due != cycle) begin
+        fail("write data without a WR one cycle before");
+      end else begin
+        if (phy_wr_data != expect_data[0].data || phy_wr_strb != expect_data[0].strb) begin
+          fail("write data does not belong to its WR");
+        end
+        void'(expect_data.pop_front());
+      end
+    end
+    if (expect_data.size() != 0 && expect_data[0].due < cycle) begin
+      fail("WR without write data one cycle later");
+      void'(expect_data.pop_front());
+    end
+
+    // Refresh deadline, time in self-refresh not counted.
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (power_state != 2) begin
+        refresh_age[b]++;
+      end
+      if (refresh_age[b] == longint'(REF_LIMIT_INTERVALS) * refresh_interval()) begin
+        fail($sformatf("bank %0d not refreshed within %0d tREFIpb", b, REF_LIMIT_INTERVALS));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFRESH MODEL
+  int ref_credit;
+  int ref_interval;
+  int ref_next_bank;
+  bit settle_all;
+
+  function automatic void refresh_clear();
+    ref_credit    = 0;
+    ref_interval  = 0;
+    ref_next_bank = 0;
+  endfunction
+
+  function automatic void refresh_step();
+    if (ref_done) begin
+      ref_credit--;
+      ref_next_bank = (ref_next_bank + 1) % NUM_BANKS;
+    end
+    if (refab_done) begin
+      ref_credit = (ref_credit - 16 < -8) ? -8 : ref_credit - 16;
+      settle_all = 1'b0;
+    end
+    if (power_state != 2) begin
+      ref_interval++;
+      if (ref_interval >= refresh_interval()) begin
+        ref_interval = 0;
+        ref_credit++;
+        if (ref_credit > 8) begin
+          fail("refresh postponed past its limit");
+          ref_credit = 8;
+        end
+      end
+    end
+    if (ref_credit < -8) fail("refresh pulled in past its limit");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER MODEL
+  phy_cmd_e    seq_cmds                                                                      [$];
+  int unsigned seq_gap;
+  int unsigned hold_timer;
+  int          seq_state;  // 0 idle, 1 hold, 2 drain reads, 3 settle, 4 run commands, 5 wait
+
+  function automatic void sequencer_step();
+    if (seq_state == 0) begin
+      if (sequencer_on && cycle > 500 && $urandom_range(0, 1999) == 0) begin
+        hold_model = 1'b1;
+        seq_state  = 1;
+        hold_timer = $urandom_range(5, 60);
+        case ($urandom_range(
+            0, 2
+        ))
+          0: seq_cmds = {};
+          1: seq_cmds = {CMD_PREAB, CMD_MRW, CMD_MRW, CMD_SRE, CMD_SRX, CMD_MRW};
+          default: seq_cmds = {CMD_PDE, CMD_PDX};
+        endcase
+      end
+    end else if (seq_state == 1) begin
+      if (hold_timer != 0) begin
+        hold_timer--;
+      end else if (seq_cmds.size() == 0) begin
+        hold_model = 1'b0;
+        seq_state  = 0;
+        sequences_done++;
+      end else begin
+        seq_state = 2;
+      end
+    end else if (seq_state == 2) begin
+      if (returns.size() == 0) begin
+        settle_all = (seq_cmds[0] == CMD_PREAB);
+        seq_state  = 3;
+      end
+    end else if (seq_state == 3) begin
+      if (!settle_all) begin
+        seq_state = 4;
+      end
+    end else if (seq_state == 4) begin
+      if (inj_valid && inj_ready) begin
+        void'(seq_cmds.pop_front());
+        seq_gap   = $urandom_range(0, 30);
+        seq_state = 5;
+      end
+    end else if (seq_state == 5) begin
+      if (seq_gap != 0) begin
+        seq_gap--;
+      end else if (seq_cmds.size() == 0) begin
+        hold_model = 1'b0;
+        seq_state  = 0;
+        sequences_done++;
+      end else begin
+        seq_state = 4;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ONE CYCLE
+  function automatic void queue_step();
+    bit          [DEPTH-1:0] freed;
+    bit          [DEPTH-1:0] urgent_next;
+    request_t                request;
+    int                      slot;
+    bit                      offer;
+    expect_col_t             picked;
+
+    freed = '0;
+
+    // Column pick
+    if (col_valid) begin
+      int i;
+      i = int'(col_idx);
+      if (!q_valid[i] || q_issued[i] || q_deps[i] != 0) begin
+        fail($sformatf("pick of entry %0d that is not eligible", i));
+      end
+      if (q_write[i] != wdb_rd_en || (wdb_rd_en && wdb_rd_idx != col_idx)) begin
+        fail("WDB read does not follow the WR pick");
+      end
+      if (tag_valid != !q_write[i] || (tag_valid && tag_idx != col_idx)) begin
+        fail("read tag does not follow the RD pick");
+      end
+      picked = '{
+          due: cycle + 1,
+          write: q_write[i],
+          addr: q_addr[i],
+          data: q_data[i],
+          strb: q_strb[i]
+      };
+      expect_col.push_back(picked);
+      if (q_write[i]) begin
+        leave(i);
+        freed[i] = 1'b1;
+      end else begin
+        q_issued[i] = 1'b1;
+        returns.push_back('{due: cycle + RD_LATENCY, idx: i});
+      end
+    end else if (wdb_rd_en || tag_valid) begin
+      fail("WDB read or tag without a pick");
+    end
+
+    // Read returns
+    while (returns.size() != 0 && returns[0].due <= cycle) begin
+      return_t done;
+      done = returns.pop_front();
+      if (!q_retried[done.idx] && $urandom_range(0, 99) < rearm_pct) begin
+        q_issued[done.idx]  = 1'b0;
+        q_retried[done.idx] = 1'b1;
+        rearmed++;
+      end else begin
+        leave(done.idx);
+        freed[done.idx] = 1'b1;
+      end
+    end
+
+    // Urgency: deadlines, waiting reads, and one level of inheritance per cycle
+    urgent_next = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (!q_valid[i]) continue;
+      if (!hold_model) q_wait[i]++;
+      if (q_deadline[i] > 0) q_deadline[i]--;
+      if (q_deadline[i] == 0 && cfg.urgent_thresh != 0) urgent_next[i] = 1'b1;
+      if (!q_write[i] && cfg.queue_wait_bound != 0 && cycle - q_admitted[i] >= cfg.queue_wait_bound
+          ) begin
+        urgent_next[i] = 1'b1;
+      end
+      if (q_urgent[i]) begin
+        urgent_next[i] = 1'b1;
+        urgent_next |= q_deps[i];
+      end
+      if (q_wait[i] > longint'(watchdog)) begin
+        fail($sformatf("entry %0d waited %0d cycles", i, q_wait[i]));
+        q_wait[i] = NEVER;
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      q_urgent[i] = q_valid[i] && urgent_next[i];
+    end
+
+    // Admission, never into an entry that left this cycle
+    refill();
+    slot = -1;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!q_valid[i] && !freed[i]) slot = i;
+    end
+    offer = first_after_reset || ($urandom_range(0, 99) < admit_pct);
+    if (first_after_reset) begin
+      first_after_reset = 1'b0;
+      first_after_reset_slot = (admit_enable && slot >= 0 && pending_requests.size() != 0) ?
+          slot : -2;
+    end
+    if (admit_enable && slot >= 0 && pending_requests.size() != 0 && offer) begin
+      request = pending_requests.pop_front();
+      q_valid[slot] = 1'b1;
+      q_write[slot] = request.write;
+      q_issued[slot] = 1'b0;
+      q_retried[slot] = 1'b0;
+      q_urgent[slot] = 1'b0;
+      q_port[slot] = request.port;
+      q_addr[slot] = request.addr;
+      q_stamp[slot] = stamp_next++;
+      q_deadline[slot] = request.deadline;
+      q_wait[slot] = 0;
+      q_admitted[slot] = cycle;
+      q_data[slot] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      q_strb[slot] = $urandom;
+      q_deps[slot] = '0;
+      for (int j = 0; j < DEPTH; j++) begin
+        if (j != slot && q_valid[j] && same_block(
+                q_addr[j], request.addr
+            ) && (request.write || q_write[j])) begin
+          q_deps[slot][j] = 1'b1;
+        end
+      end
+      admitted++;
+    end
+  endfunction
+
+  task automatic drive();
+    int unsigned writes;
+    writes = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      entry[i].valid    <= q_valid[i];
+      entry[i].write    <= q_write[i];
+      entry[i].issued   <= q_issued[i];
+      entry[i].eligible <= (q_deps[i] == 0);
+      entry[i].urgent   <= q_urgent[i];
+      entry[i].retried  <= q_retried[i];
+      entry[i].port     <= PORT_W'(q_port[i]);
+      entry[i].slot     <= QUEUE_IDX_W'(i);
+      entry[i].bg       <= q_addr[i].bg;
+      entry[i].bank     <= q_addr[i].bank;
+      entry[i].row      <= q_addr[i].row;
+      entry[i].col      <= q_addr[i].col;
+      for (int j = 0; j < DEPTH; j++) begin
+        older[i][j] <= q_valid[i] && q_valid[j] && (q_stamp[j] < q_stamp[i]);
+      end
+      if (q_valid[i] && q_write[i]) writes++;
+    end
+    write_count <= (QUEUE_IDX_W + 1)'(writes);
+    if (wdb_rd_en) begin
+      wdb_rd_data <= q_data[wdb_rd_idx];
+      wdb_rd_strb <= q_strb[wdb_rd_idx];
+    end
+    ref_pending <= ref_credit > 0;
+    ref_urgent <= ref_credit >= 8;
+    ref_pullin <= ref_credit > -8;
+    ref_bank <= BANK_W'(ref_next_bank);
+    ref_all <= settle_all;
+    hold <= hold_model;
+    inj_valid <= (seq_state == 4);
+    inj_cmd <= '{
+        cmd: (seq_cmds.size() != 0) ? seq_cmds[0] : CMD_NOP,
+        bg: '0,
+        bank: '0,
+        row: '0,
+        col: '0,
+        mr_addr: 8'h10,
+        mr_data: 8'h01
+    };
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TIMING TABLES
+  function automatic timing_t table_sp(input int sp);
+    timing_t t;
+    unique case (sp)
+      0:
+      t = '{
+          t_rcd: 6,
+          t_rp: 6,
+          t_ras: 14,
+          t_rtp: 3,
+          t_wr: 14,
+          t_rrd: 2,
+          t_faw: 7,
+          t_ccd_s: 1,
+          t_ccd_l: 2,
+          t_wtr: 8,
+          t_rtw: 4,
+          t_rfcpb: 29,
+          t_rfcab: 68,
+          t_pbr2pbr: 29,
+          t_mrw: 4,
+          t_mrd: 5,
+          t_xp: 3,
+          t_cke: 3,
+          t_xsr: 70,
+          t_sr: 5,
+          t_refipb: 78
+      };
+      1:
+      t = '{
+          t_rcd: 3,
+          t_rp: 3,
+          t_ras: 7,
+          t_rtp: 2,
+          t_wr: 7,
+          t_rrd: 1,
+          t_faw: 4,
+          t_ccd_s: 1,
+          t_ccd_l: 1,
+          t_wtr: 4,
+          t_rtw: 3,
+          t_rfcpb: 15,
+          t_rfcab: 34,
+          t_pbr2pbr: 15,
+          t_mrw: 2,
+          t_mrd: 3,
+          t_xp: 2,
+          t_cke: 2,
+          t_xsr: 35,
+          t_sr: 3,
+          t_refipb: 39
+      };
+      default:
+      t = '{
+          t_rcd: 2,
+          t_rp: 2,
+          t_ras: 4,
+          t_rtp: 1,
+          t_wr: 4,
+          t_rrd: 1,
+          t_faw: 2,
+          t_ccd_s: 1,
+          t_ccd_l: 1,
+          t_wtr: 2,
+          t_rtw: 2,
+          t_rfcpb: 8,
+          t_rfcab: 17,
+          t_pbr2pbr: 8,
+          t_mrw: 1,
+          t_mrd: 2,
+          t_xp: 1,
+          t_cke: 1,
+          t_xsr: 18,
+          t_sr: 2,
+          t_refipb: 19
+      };
+    endcase
+    return t;
+  endfunction
+
+  // Random table: every parameter from 0 to twice its SP0 value, with a
+  // refresh interval long enough for the per-bank refresh rate.
+  function automatic timing_t table_random();
+    timing_t t;
+    t = table_sp(0);
+    t.t_rcd = TIMER_W'($urandom_range(0, 12));
+    t.t_rp = TIMER_W'($urandom_range(0, 12));
+    t.t_ras = TIMER_W'($urandom_range(0, 28));
+    t.t_rtp = TIMER_W'($urandom_range(0, 6));
+    t.t_wr = TIMER_W'($urandom_range(0, 28));
+    t.t_rrd = TIMER_W'($urandom_range(0, 4));
+    t.t_faw = TIMER_W'($urandom_range(0, 14));
+    t.t_ccd_s = TIMER_W'($urandom_range(0, 2));
+    t.t_ccd_l = TIMER_W'($urandom_range(0, 4));
+    t.t_wtr = TIMER_W'($urandom_range(0, 16));
+    t.t_rtw = TIMER_W'($urandom_range(0, 8));
+    t.t_rfcpb = TIMER_W'($urandom_range(1, 40));
+    t.t_pbr2pbr = TIMER_W'($urandom_range(1, 40));
+    t.t_rfcab = TIMER_W'($urandom_range(1, 90));
+    t.t_mrw = TIMER_W'($urandom_range(0, 8));
+    t.t_mrd = TIMER_W'($urandom_range(0, 10));
+    t.t_xp = TIMER_W'($urandom_range(0, 6));
+    t.t_cke = TIMER_W'($urandom_range(0, 6));
+    t.t_xsr = TIMER_W'($urandom_range(0, 90));
+    t.t_sr = TIMER_W'($urandom_range(0, 10));
+    t.t_refipb = REFI_W'(2 * ((t.t_pbr2pbr > t.t_rfcpb) ? t.t_pbr2pbr : t.t_rfcpb) + 40 +
+                         $urandom_range(0, 60));
+    return t;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  longint reset_at;
+
+  longint trace_from;
+  longint trace_to;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle >= trace_from && cycle < trace_to) begin
+      int valid_count;
+      int waiting;
+      valid_count = 0;
+      waiting = 0;
+      for (int i = 0; i < DEPTH; i++) begin
+        valid_count += q_valid[i];
+        waiting += q_valid[i] && !q_issued[i];
+      end
+      $display("%0d wc=%0d valid=%0d waiting=%0d row=%s b%0d col=%s b%0d open=%b", cycle,
+               write_count, valid_count, waiting, phy_cmd[0].cmd.name(), bank_index(
+               phy_cmd[0].bg, phy_cmd[0].bank), phy_cmd[1].cmd.name(), bank_index(
+               phy_cmd[1].bg, phy_cmd[1].bank), bank_open_vector());
+    end
+  end
+
+  function automatic logic [NUM_BANKS-1:0] bank_open_vector();
+    for (int b = 0; b < NUM_BANKS; b++) bank_open_vector[b] = bank_open[b];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_phy();
+      refresh_step();
+      queue_step();
+      sequencer_step();
+      cycle++;
+    end else begin
+      cycle++;
+    end
+    drive();
+  end
+
+  initial begin
+    int unsigned seed;
+    real         util;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mix";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    void'($urandom(seed));
+
+    watchdog             = 4000;
+    rearm_pct            = 0;
+    urgent_pct           = 0;
+    hazard_rows          = 0;
+    admit_pct            = 100;
+    sequencer_on         = 1'b0;
+    reset_on             = 1'b0;
+    util_target          = 0.0;
+    measure_from         = 2000;
+    measure_to           = run_cycles;
+
+    timing               = table_sp(0);
+    cfg                  = '0;
+    cfg.wr_high          = 6'd32;
+    cfg.wr_low           = 6'd8;
+    cfg.urgent_thresh    = 8'd4;
+    cfg.queue_wait_bound = 16'd1024;
+    cfg.idle_close       = 8'd0;
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      port_cfg[p] = '0;
+      port_cfg[p].hit_cap = 6'd16;
+    end
+
+    unique case (test_name)
+      "seq": util_target = 0.9;
+      "rand": util_target = 0.6;
+      "seqrand", "b2b": ;
+      "mix": begin
+        timing = table_random();
+        rearm_pct = 5;
+        urgent_pct = 5;
+        hazard_rows = 4;
+        sequencer_on = 1'b1;
+        admit_pct = $urandom_range(10, 100);
+        cfg.idle_close = 8'($urandom_range(0, 40));
+        cfg.wr_high = 6'($urandom_range(4, 40));
+        cfg.wr_low = 6'($urandom_range(0, 8));
+        for (int p = 0; p < MAX_PORTS; p++) begin
+          port_cfg[p].hit_cap = 6'($urandom_range(0, 8));
+        end
+        watchdog = 6000;
+      end
+      "reset": begin
+        timing = table_random();
+        rearm_pct = 5;
+        urgent_pct = 5;
+        hazard_rows = 4;
+        sequencer_on = 1'b1;
+        reset_on = 1'b1;
+      end
+      default: begin
+        $fatal(1, "TEST FAILED: unknown test %s", test_name);
+      end
+    endcase
+    if (test_name == "b2b") begin
+      timing = table_sp(1);
+    end
+
+    begin
+      int unsigned value;
+      if ($value$plusargs("wr_high=%d", value)) cfg.wr_high = 6'(value);
+      if ($value$plusargs("t_wr=%d", value)) timing.t_wr = 8'(value);
+      if ($value$plusargs("t_rrd=%d", value)) timing.t_rrd = 8'(value);
+      if ($value$plusargs("t_faw=%d", value)) timing.t_faw = 8'(value);
+      if ($value$plusargs("t_wtr=%d", value)) timing.t_wtr = 8'(value);
+      if ($value$plusargs("t_ccd_l=%d", value)) timing.t_ccd_l = 8'(value);
+      if ($value$plusargs("t_ras=%d", value)) timing.t_ras = 8'(value);
+      if ($value$plusargs("wr_low=%d", value)) cfg.wr_low = 6'(value);
+      if ($value$plusargs("hit_cap=%d", value)) begin
+        for (int p = 0; p < MAX_PORTS; p++) port_cfg[p].hit_cap = 6'(value);
+      end
+    end
+    $display("test %s seed %0d cycles %0d", test_name, seed, run_cycles);
+    $display("timing %p", timing);
+
+    cycle = 0;
+    errors = 0;
+    stamp_next = 0;
+    seq_port = 0;
+    // Each port streams its own buffer, one bank apart, so the four streams
+    // move through the banks together instead of colliding on rows.
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      seq_next[p] = 0;
+      seq_base[p] = longint'(p) * ((1 << 20) + (1 << 14));
+    end
+    hold_model = 1'b0;
+    settle_all = 1'b0;
+    seq_state = 0;
+    admit_enable = 1'b1;
+    first_after_reset = 1'b0;
+    queue_clear();
+    checker_clear();
+    refresh_clear();
+    reset_at = $urandom_range(run_cycles / 4, run_cycles / 2);
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (reset_on) begin
+      // Reset in mid-traffic, with an admission in the first cycle after it.
+      wait (cycle == reset_at);
+      rst_n <= 1'b0;
+      queue_clear();
+      checker_clear();
+      refresh_clear();
+      pending_requests.delete();
+      served = admitted;
+      hold_model = 1'b0;
+      settle_all = 1'b0;
+      seq_state = 0;
+      seq_cmds = {};
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      first_after_reset = 1'b1;
+      first_after_reset_slot = -1;
+      resets_done++;
+      // The request admitted in the first cycle out of reset must be served.
+      wait (first_after_reset_slot != -1);
+      if (first_after_reset_slot < 0) begin
+        fail("no admission in the first cycle after reset");
+      end else begin
+        longint admitted_at;
+        admitted_at = q_admitted[first_after_reset_slot];
+        wait (!q_valid[first_after_reset_slot] || cycle > admitted_at + watchdog);
+        if (q_valid[first_after_reset_slot] && q_admitted[first_after_reset_slot] == admitted_at) begin
+          fail("the first request after reset was not served");
+        end else begin
+          $display("first request after reset admitted at %0d and served", admitted_at);
+        end
+      end
+    end
+
+    wait (cycle >= run_cycles);
+
+    // Drain: no new requests, everything queued must be served.
+    admit_enable = 1'b0;
+    pending_requests.delete();
+    sequencer_on = 1'b0;
+    wait ((seq_state == 0 && served == admitted) || cycle >= run_cycles + watchdog);
+    repeat (20) @(posedge clk);
+    if (served != admitted) fail($sformatf("%0d requests never served", admitted - served));
+    for (int i = 0; i < DEPTH; i++) begin
+      if (q_valid[i]) fail($sformatf("entry %0d still queued at the end", i));
+    end
+
+    util = real'(col_in_window) / real'(measure_to - measure_from);
+    $display("admitted %0d served %0d rearmed %0d", admitted, served, rearmed);
+    $display(
+        "ACT %0d PRE %0d REFpb %0d REFab %0d same-bank back-to-back %0d sequences %0d resets %0d",
+        act_count, pre_count, refpb_count, refab_count, same_bank_b2b, sequences_done, resets_done);
+    $display(
+        "PRE to a bank with no queued request %0d, REFpb pulled in %0d, admit %0d%%, idle close %0d",
+        idle_pre_count, pullin_count, admit_pct, cfg.idle_close);
+    $display("column commands per cycle %0.3f over cycles %0d to %0d", util, measure_from,
+             measure_to);
+    if (util_target > 0.0 && util < util_target) begin
+      fail($sformatf("utilization %0.3f below %0.2f", util, util_target));
+    end
+    if (test_name == "b2b" && same_bank_b2b == 0) begin
+      fail("no bank took column commands on consecutive cycles");
+    end
+    if (reset_on && resets_done == 0) fail("reset was not applied");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,109 @@
+// Types and helpers private to the command scheduler.
+package fy_sched_pkg;
+  import fy_pkg::*;
+
+  localparam int unsigned STREAK_W = 6;
+  localparam int unsigned IDLE_W = 8;
+  localparam int unsigned FAW_SLOTS = 4;
+  localparam int unsigned NUM_BG = 1 << BG_W;
+
+  // STAGE ONE RESULTS
+  typedef struct packed {
+    logic                   valid;
+    logic [QUEUE_IDX_W-1:0] idx;
+    logic                   urgent;
+    logic                   write;
+    logic [COL_W-1:0]       col;
+    logic [STREAK_W-1:0]    cap;     // row-hit streak cap of its port
+  } sched_hit_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [QUEUE_IDX_W-1:0] idx;
+    logic                   urgent;
+    logic                   write;
+    logic [ROW_W-1:0]       row;
+  } sched_miss_t;
+
+  typedef struct packed {
+    sched_hit_t  first;
+    sched_hit_t  second;
+    sched_miss_t miss;
+    logic        older_miss;     // a miss older than the first hit
+    logic        any_hit;
+    logic        any_hit_other;  // hit for the other direction
+    logic        any_entry;
+    logic        oldest_hit;     // holds the oldest hit of the channel
+    logic        oldest_miss;    // holds the oldest miss of the channel
+  } sched_cand_t;
+
+  // DIRECTION INPUTS
+  typedef struct packed {
+    logic read_eligible;
+    logic write_eligible;
+    logic urgent_read;
+    logic urgent_write;
+    logic oldest_read_blocked;
+    logic read_blocked;
+  } sched_dir_sum_t;
+
+  // BANK STATE
+  typedef struct packed {
+    logic                open;
+    logic [ROW_W-1:0]    row;
+    logic                act_ready;     // ACT or REFpb allowed
+    logic                col_ready;     // tRCD met
+    logic                pre_ready;     // tRAS, tRTP and tWR met
+    logic [STREAK_W-1:0] streak;
+    logic                idle;          // open and untouched for the idle-close time
+    logic                reserved;      // next ACT belongs to an urgent miss
+    logic [ROW_W-1:0]    reserved_row;
+  } sched_bank_t;
+
+  // CHANNEL READINESS
+  typedef struct packed {
+    logic              act_ok;    // tRRD and tFAW
+    logic              rd_ok;     // tWTR
+    logic              wr_ok;     // tRTW
+    logic [NUM_BG-1:0] ccd_ok;    // tCCD_S and tCCD_L per bank group
+    logic              refpb_ok;  // tpbR2pbR
+    logic              any_ok;    // tRFCab, tXP, tXSR
+    logic              mrd_ok;    // tMRD
+    logic              mrw_ok;    // tMRW
+    logic              exit_ok;   // tCKE, tSR
+  } sched_ready_t;
+
+  typedef enum logic [1:0] {
+    PWR_ACTIVE       = 2'd0,
+    PWR_DOWN         = 2'd1,
+    PWR_SELF_REFRESH = 2'd2
+  } sched_power_e;
+
+  // ISSUED COMMANDS
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic [BANK_W-1:0] bank;   // {bg, bank}
+  } sched_col_issue_t;
+
+  typedef struct packed {
+    logic              valid;
+    phy_cmd_e          cmd;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic              reserve;  // PRE forced by an urgent miss
+  } sched_row_issue_t;
+
+  // A programmed value of 0 acts as 1, so both load a counter with zero.
+  function automatic logic [TIMER_W-1:0] timer_load(input logic [TIMER_W-1:0] value);
+    return (value == '0) ? '0 : value - 1'b1;
+  endfunction
+
+  function automatic logic [TIMER_W-1:0] timer_next(input logic [TIMER_W-1:0] count,
+                                                    input logic [TIMER_W-1:0] load);
+    logic [TIMER_W-1:0] decremented;
+    decremented = (count == '0) ? '0 : count - 1'b1;
+    return (load > decremented) ? load : decremented;
+  endfunction
+
+endpackage
