@@ -413,6 +413,8 @@ Where requests meet on one 32-byte block, the outcome is:
        request with its strobes; the order is free
    * - two reads
      - free to reorder; both return the same data unless a write meets them
+   * - two reads of one ID to one block
+     - the later read never returns data older than the earlier read returned
    * - a read that fails once at the PHY
      - it is issued again and returns the data it would have returned the
        first time, because no later write to its block can pass it
