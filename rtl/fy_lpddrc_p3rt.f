@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/fy_pkg.sv
+rtl/port/fy_port_pkg.sv
 rtl/sched/fy_sched_pkg.sv
 rtl/common/fy_sync.sv
 rtl/common/fy_reset_sync.sv
@@ -16,3 +17,10 @@ rtl/sched/fy_sched_stage1.sv
 rtl/sched/fy_sched_pick.sv
 rtl/sched/fy_sched_dir.sv
 rtl/sched/fy_sched.sv
+rtl/port/fy_port_fifo.sv
+rtl/port/fy_port_burst.sv
+rtl/port/fy_port_rd_split.sv
+rtl/port/fy_port_wr_split.sv
+rtl/port/fy_port_rob.sv
+rtl/port/fy_port_front.sv
+rtl/port/fy_port.sv

@@ -211,7 +211,9 @@ module fy_lpddrc
     queue_entry_t [      DEPTH-1:0]            entry;
     logic         [      DEPTH-1:0][DEPTH-1:0] older;
     logic         [  QUEUE_IDX_W:0]            write_count;
-    logic         [  QUEUE_IDX_W:0]            read_count;
+    // verilator lint_off UNUSEDSIGNAL
+    logic         [  QUEUE_IDX_W:0]            read_count;  // spare queue status
+    // verilator lint_on UNUSEDSIGNAL
     logic                                      col_valid;
     logic         [QUEUE_IDX_W-1:0]            col_idx;
     logic                                      done_valid;
@@ -346,7 +348,11 @@ module fy_lpddrc
   logic [7:0] rt_level;
 
   if (RT_PORT < NUM_PORTS) begin : g_rt_level
+    // The word is stable between updates, so neither strobe is needed.
+    // verilator lint_off UNUSEDSIGNAL
     logic level_ready;
+    logic level_update;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign rt_idle = port_idle[RT_PORT];
 
@@ -361,11 +367,16 @@ module fy_lpddrc
         .src_data_i (rt_level_i),
         .dst_clk_i  (cclk_i),
         .dst_rst_ni (crst_n),
-        .dst_valid_o(),
+        .dst_valid_o(level_update),
         .dst_data_o (rt_level)
     );
   end else begin : g_no_rt_level
-    assign rt_idle  = 1'b1;
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_level;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_level = ^rt_level_i;
+    assign rt_idle = 1'b1;
     assign rt_level = '0;
   end
 

@@ -1,0 +1,568 @@
+// AXI4 slave port: front in aclk, burst split, region check and ROB in cclk.
+module fy_port
+  import fy_pkg::*;
+  import fy_port_pkg::*;
+#(
+    parameter int unsigned PORT_ID    = 0,
+    parameter bit          READ_ONLY  = 1'b0,  // no write channels
+    parameter bit          USE_ARUSER = 1'b0   // deadline from ARUSER
+) (
+    // AXI SIDE
+    input  logic                         aclk_i,
+    input  logic                         arst_ni,
+    input  logic                         aw_valid_i,
+    output logic                         aw_ready_o,
+    input  axi_aw_t                      aw_i,
+    input  logic                         w_valid_i,
+    output logic                         w_ready_o,
+    input  axi_w_t                       w_i,
+    output logic                         b_valid_o,
+    input  logic                         b_ready_i,
+    output axi_b_t                       b_o,
+    input  logic                         ar_valid_i,
+    output logic                         ar_ready_o,
+    input  axi_ar_t                      ar_i,
+    output logic                         r_valid_o,
+    input  logic                         r_ready_i,
+    output axi_r_t                       r_o,
+    output logic                         active_o,
+    // CONTROLLER SIDE
+    input  logic                         cclk_i,
+    input  logic                         crst_ni,
+    input  logic                         ctrl_ready_i,
+    input  port_cfg_t                    cfg_i,
+    output logic      [NUM_CHANNELS-1:0] req_valid_o,
+    input  logic      [NUM_CHANNELS-1:0] req_ready_i,
+    output mem_req_t  [NUM_CHANNELS-1:0] req_o,
+    input  logic      [NUM_CHANNELS-1:0] rob_wr_valid_i,
+    input  rob_wr_t   [NUM_CHANNELS-1:0] rob_wr_i,
+    output logic                         idle_o
+);
+
+  `include "fy_assert.svh"
+
+  localparam int unsigned InflightW = $clog2(ROB_BANK_SLOTS + 1);
+
+  // RESETS
+  // The crossings and the back end are reset by either domain. The AND of
+  // the two synchronized resets asserts both sides of every async FIFO at
+  // once, and each side is released in its own clock.
+  logic link_rst_n;
+  logic a_rst_n;
+  logic c_rst_n;
+
+  assign link_rst_n = arst_ni && crst_ni;
+
+  fy_reset_sync u_a_rst_sync (
+      .clk_i (aclk_i),
+      .rst_ni(link_rst_n),
+      .rst_no(a_rst_n)
+  );
+
+  fy_reset_sync u_c_rst_sync (
+      .clk_i (cclk_i),
+      .rst_ni(link_rst_n),
+      .rst_no(c_rst_n)
+  );
+
+  // BACK END STATE TO ACLK
+  // link falls whenever the crossings were reset and stays low for at least
+  // four aclk cycles, so the front always sees it and starts a flush.
+  logic link_raw;
+  logic link;
+  logic back_up_q;
+  logic up;
+
+  fy_sync #(
+      .WIDTH(1)
+  ) u_link_raw_sync (
+      .clk_i (aclk_i),
+      .rst_ni(a_rst_n),
+      .d_i   (1'b1),
+      .q_o   (link_raw)
+  );
+
+  fy_sync #(
+      .WIDTH(1)
+  ) u_link_sync (
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .d_i   (link_raw),
+      .q_o   (link)
+  );
+
+  fy_sync #(
+      .WIDTH(1)
+  ) u_up_sync (
+      .clk_i (aclk_i),
+      .rst_ni(a_rst_n),
+      .d_i   (back_up_q),
+      .q_o   (up)
+  );
+
+  // FRONT
+  logic                        ar_push;
+  port_ar_t                    ar_front;
+  logic     [ CMD_LEVEL_W-1:0] ar_level;
+  // The write crossings are left unused in the read-only variant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        aw_push;
+  axi_aw_t                     aw_front;
+  logic     [ CMD_LEVEL_W-1:0] aw_level;
+  logic                        w_push;
+  port_w_t                     w_front;
+  logic     [DATA_LEVEL_W-1:0] w_level;
+  logic                        b_front_valid;
+  logic                        b_front_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  axi_b_t                      b_front;
+  logic                        r_front_valid;
+  logic                        r_front_pop;
+  port_r_t                     r_front;
+
+  fy_port_front #(
+      .READ_ONLY(READ_ONLY)
+  ) u_front (
+      .aclk_i    (aclk_i),
+      .arst_ni   (arst_ni),
+      .aw_valid_i(aw_valid_i),
+      .aw_ready_o(aw_ready_o),
+      .aw_i      (aw_i),
+      .w_valid_i (w_valid_i),
+      .w_ready_o (w_ready_o),
+      .w_i       (w_i),
+      .b_valid_o (b_valid_o),
+      .b_ready_i (b_ready_i),
+      .b_o       (b_o),
+      .ar_valid_i(ar_valid_i),
+      .ar_ready_o(ar_ready_o),
+      .ar_i      (ar_i),
+      .r_valid_o (r_valid_o),
+      .r_ready_i (r_ready_i),
+      .r_o       (r_o),
+      .active_o  (active_o),
+      .link_i    (link),
+      .up_i      (up),
+      .ar_push_o (ar_push),
+      .ar_o      (ar_front),
+      .ar_level_i(ar_level),
+      .aw_push_o (aw_push),
+      .aw_o      (aw_front),
+      .aw_level_i(aw_level),
+      .w_push_o  (w_push),
+      .w_o       (w_front),
+      .w_level_i (w_level),
+      .b_valid_i (b_front_valid),
+      .b_pop_o   (b_front_pop),
+      .b_i       (b_front),
+      .r_valid_i (r_front_valid),
+      .r_pop_o   (r_front_pop),
+      .r_i       (r_front)
+  );
+
+  // READ CROSSINGS
+  logic                        ar_fifo_ready;
+  logic                        ar_back_valid;
+  logic                        ar_back_ready;
+  port_ar_t                    ar_back;
+  logic                        r_back_push;
+  logic                        r_fifo_ready;
+  port_r_t                     r_back;
+  logic     [DATA_LEVEL_W-1:0] r_level;
+
+  fy_async_fifo #(
+      .WIDTH($bits(port_ar_t)),
+      .DEPTH(CMD_FIFO_DEPTH)
+  ) u_ar_fifo (
+      .wclk_i   (aclk_i),
+      .wrst_ni  (a_rst_n),
+      .w_valid_i(ar_push),
+      .w_ready_o(ar_fifo_ready),
+      .w_data_i (ar_front),
+      .w_level_o(ar_level),
+      .rclk_i   (cclk_i),
+      .rrst_ni  (c_rst_n),
+      .r_valid_o(ar_back_valid),
+      .r_ready_i(ar_back_ready),
+      .r_data_o (ar_back)
+  );
+
+  fy_async_fifo #(
+      .WIDTH($bits(port_r_t)),
+      .DEPTH(DATA_FIFO_DEPTH)
+  ) u_r_fifo (
+      .wclk_i   (cclk_i),
+      .wrst_ni  (c_rst_n),
+      .w_valid_i(r_back_push),
+      .w_ready_o(r_fifo_ready),
+      .w_data_i (r_back),
+      .w_level_o(r_level),
+      .rclk_i   (aclk_i),
+      .rrst_ni  (a_rst_n),
+      .r_valid_o(r_front_valid),
+      .r_ready_i(r_front_pop),
+      .r_data_o (r_front)
+  );
+
+  // READ SPLIT
+  logic                                         alloc_valid;
+  logic                                         alloc_bank;
+  logic                                         alloc_denied;
+  logic                                         alloc_first;
+  logic                                         alloc_last;
+  logic      [  READ_TAG_W-1:0]                 alloc_tag;
+  logic      [    AXI_ID_W-1:0]                 alloc_id;
+  logic      [NUM_CHANNELS-1:0]                 alloc_ready;
+  logic      [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] alloc_slot;
+  logic      [NUM_CHANNELS-1:0]                 rq_push;
+  read_req_t                                    rq_new;
+  logic      [NUM_CHANNELS-1:0]                 rq_full;
+  logic      [NUM_CHANNELS-1:0]                 rq_valid;
+  logic      [NUM_CHANNELS-1:0]                 rq_pop;
+  read_req_t [NUM_CHANNELS-1:0]                 rq_head;
+  logic                                         rd_busy;
+
+  fy_port_rd_split #(
+      .USE_ARUSER(USE_ARUSER)
+  ) u_rd_split (
+      .clk_i         (cclk_i),
+      .rst_ni        (c_rst_n),
+      .cfg_i         (cfg_i),
+      .ar_valid_i    (ar_back_valid),
+      .ar_ready_o    (ar_back_ready),
+      .ar_i          (ar_back),
+      .alloc_valid_o (alloc_valid),
+      .alloc_bank_o  (alloc_bank),
+      .alloc_denied_o(alloc_denied),
+      .alloc_first_o (alloc_first),
+      .alloc_last_o  (alloc_last),
+      .alloc_tag_o   (alloc_tag),
+      .alloc_id_o    (alloc_id),
+      .alloc_ready_i (alloc_ready),
+      .alloc_slot_i  (alloc_slot),
+      .rq_push_o     (rq_push),
+      .rq_o          (rq_new),
+      .rq_full_i     (rq_full),
+      .busy_o        (rd_busy)
+  );
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_read_fifo
+    fy_port_fifo #(
+        .WIDTH($bits(read_req_t)),
+        .DEPTH(READ_FIFO_DEPTH)
+    ) u_fifo (
+        .clk_i  (cclk_i),
+        .rst_ni (c_rst_n),
+        .push_i (rq_push[c]),
+        .data_i (rq_new),
+        .full_o (rq_full[c]),
+        .pop_i  (rq_pop[c]),
+        .valid_o(rq_valid[c]),
+        .data_o (rq_head[c]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  // ROB
+  // Data of reads issued before a port reset still arrives while the port
+  // drains, and is not written.
+  logic drain_q;
+  logic rob_empty;
+
+  fy_port_rob u_rob (
+      .clk_i         (cclk_i),
+      .rst_ni        (c_rst_n),
+      .alloc_valid_i (alloc_valid),
+      .alloc_bank_i  (alloc_bank),
+      .alloc_denied_i(alloc_denied),
+      .alloc_first_i (alloc_first),
+      .alloc_last_i  (alloc_last),
+      .alloc_tag_i   (alloc_tag),
+      .alloc_id_i    (alloc_id),
+      .alloc_ready_o (alloc_ready),
+      .alloc_slot_o  (alloc_slot),
+      .fill_en_i     (!drain_q),
+      .rob_wr_valid_i(rob_wr_valid_i),
+      .rob_wr_i      (rob_wr_i),
+      .r_level_i     (r_level),
+      .r_push_o      (r_back_push),
+      .r_o           (r_back),
+      .empty_o       (rob_empty)
+  );
+
+  // WRITE PATH
+  logic       wq_valid;
+  // ID and burst error feed only the B FIFO, which the read-only variant does not have.
+  /* verilator lint_off UNUSEDSIGNAL */
+  write_req_t wq_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       wq_pop;
+  logic       b_space;
+  logic       b_push;
+  logic       wr_busy;
+  logic       write_backlog;
+
+  if (READ_ONLY) begin : g_read_only
+    assign aw_level      = '0;
+    assign w_level       = '0;
+    assign b_front_valid = 1'b0;
+    assign b_front       = '0;
+    assign wq_valid      = 1'b0;
+    assign wq_head       = '0;
+    assign b_space       = 1'b0;
+    assign wr_busy       = 1'b0;
+    assign write_backlog = 1'b0;
+  end else begin : g_write
+    logic       aw_fifo_ready;
+    logic       aw_back_valid;
+    logic       aw_back_ready;
+    axi_aw_t    aw_back;
+    logic       w_fifo_ready;
+    logic       w_back_valid;
+    logic       w_back_ready;
+    port_w_t    w_back;
+    logic       wq_push;
+    logic       wq_full;
+    write_req_t wq_new;
+    axi_b_t     b_back;
+
+    fy_async_fifo #(
+        .WIDTH($bits(axi_aw_t)),
+        .DEPTH(CMD_FIFO_DEPTH)
+    ) u_aw_fifo (
+        .wclk_i   (aclk_i),
+        .wrst_ni  (a_rst_n),
+        .w_valid_i(aw_push),
+        .w_ready_o(aw_fifo_ready),
+        .w_data_i (aw_front),
+        .w_level_o(aw_level),
+        .rclk_i   (cclk_i),
+        .rrst_ni  (c_rst_n),
+        .r_valid_o(aw_back_valid),
+        .r_ready_i(aw_back_ready),
+        .r_data_o (aw_back)
+    );
+
+    fy_async_fifo #(
+        .WIDTH($bits(port_w_t)),
+        .DEPTH(DATA_FIFO_DEPTH)
+    ) u_w_fifo (
+        .wclk_i   (aclk_i),
+        .wrst_ni  (a_rst_n),
+        .w_valid_i(w_push),
+        .w_ready_o(w_fifo_ready),
+        .w_data_i (w_front),
+        .w_level_o(w_level),
+        .rclk_i   (cclk_i),
+        .rrst_ni  (c_rst_n),
+        .r_valid_o(w_back_valid),
+        .r_ready_i(w_back_ready),
+        .r_data_o (w_back)
+    );
+
+    fy_async_fifo #(
+        .WIDTH($bits(axi_b_t)),
+        .DEPTH(CMD_FIFO_DEPTH)
+    ) u_b_fifo (
+        .wclk_i   (cclk_i),
+        .wrst_ni  (c_rst_n),
+        .w_valid_i(b_push),
+        .w_ready_o(b_space),
+        .w_data_i (b_back),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // Room for B is read from w_ready_o, which cannot fall before this side pushes.
+        .w_level_o(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .rclk_i   (aclk_i),
+        .rrst_ni  (a_rst_n),
+        .r_valid_o(b_front_valid),
+        .r_ready_i(b_front_pop),
+        .r_data_o (b_front)
+    );
+
+    fy_port_wr_split u_wr_split (
+        .clk_i     (cclk_i),
+        .rst_ni    (c_rst_n),
+        .cfg_i     (cfg_i),
+        .aw_valid_i(aw_back_valid),
+        .aw_ready_o(aw_back_ready),
+        .aw_i      (aw_back),
+        .w_valid_i (w_back_valid),
+        .w_ready_o (w_back_ready),
+        .w_i       (w_back),
+        .push_o    (wq_push),
+        .req_o     (wq_new),
+        .full_i    (wq_full),
+        .busy_o    (wr_busy)
+    );
+
+    fy_port_fifo #(
+        .WIDTH($bits(write_req_t)),
+        .DEPTH(WRITE_FIFO_DEPTH)
+    ) u_write_fifo (
+        .clk_i  (cclk_i),
+        .rst_ni (c_rst_n),
+        .push_i (wq_push),
+        .data_i (wq_new),
+        .full_o (wq_full),
+        .pop_i  (wq_pop),
+        .valid_o(wq_valid),
+        .data_o (wq_head),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count_o()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign b_back.id = wq_head.id;
+    assign b_back.resp = wq_head.err ? RESP_SLVERR : RESP_OKAY;
+    assign write_backlog = aw_back_valid || w_back_valid;
+
+    `FY_ASSERT(a_aw_push_room, aw_push |-> aw_fifo_ready, aclk_i, a_rst_n)
+    `FY_ASSERT(a_w_push_room, w_push |-> w_fifo_ready, aclk_i, a_rst_n)
+  end
+
+  // REQUEST OFFER
+  // Each channel offers a read from its own FIFO or the write head when the
+  // write is bound there. The choice is kept while the offer waits, so the
+  // request stays stable until it is admitted.
+  logic     [NUM_CHANNELS-1:0] rd_offer;
+  logic     [NUM_CHANNELS-1:0] wr_offer;
+  logic     [NUM_CHANNELS-1:0] pick_write;
+  logic     [NUM_CHANNELS-1:0] pick_write_q;
+  logic     [NUM_CHANNELS-1:0] lock_q;
+  logic     [NUM_CHANNELS-1:0] prefer_write_q;
+  logic     [NUM_CHANNELS-1:0] admit;
+  logic                        wq_ready;
+  logic                        wq_drop;
+  mem_req_t                    write_req;
+
+  // The last beat of a burst leaves only when its B has room. Room in the B
+  // FIFO can only grow until this side pushes, so the offer stays stable.
+  assign wq_ready = wq_valid && (!wq_head.last || b_space);
+  assign wq_drop  = wq_ready && wq_head.drop;
+
+  always_comb begin
+    write_req          = '0;
+    write_req.write    = 1'b1;
+    write_req.port     = PORT_W'(PORT_ID);
+    write_req.baddr    = wq_head.baddr;
+    write_req.deadline = wq_head.deadline;
+    write_req.strb     = wq_head.strb;
+    write_req.data     = wq_head.data;
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_offer
+    mem_req_t read_req;
+
+    assign rd_offer[c] = rq_valid[c];
+    assign wr_offer[c] = wq_ready && !wq_head.drop && (addr_channel(wq_head.baddr) == 1'(c));
+
+    always_comb begin
+      if (lock_q[c]) begin
+        pick_write[c] = pick_write_q[c];
+      end else if (rd_offer[c] && wr_offer[c]) begin
+        pick_write[c] = prefer_write_q[c];
+      end else begin
+        pick_write[c] = wr_offer[c];
+      end
+    end
+
+    always_comb begin
+      read_req          = '0;
+      read_req.port     = PORT_W'(PORT_ID);
+      read_req.baddr    = rq_head[c].baddr;
+      read_req.slot     = rq_head[c].slot;
+      read_req.deadline = rq_head[c].deadline;
+    end
+
+    assign req_valid_o[c] = pick_write[c] ? wr_offer[c] : rd_offer[c];
+    assign req_o[c]       = pick_write[c] ? write_req : read_req;
+    assign admit[c]       = req_valid_o[c] && req_ready_i[c];
+    assign rq_pop[c]      = admit[c] && !pick_write[c];
+
+    always_ff @(posedge cclk_i or negedge c_rst_n) begin
+      if (!c_rst_n) begin
+        lock_q[c]         <= 1'b0;
+        pick_write_q[c]   <= 1'b0;
+        prefer_write_q[c] <= 1'b0;
+      end else begin
+        lock_q[c]       <= req_valid_o[c] && !req_ready_i[c];
+        pick_write_q[c] <= pick_write[c];
+        if (admit[c]) begin
+          prefer_write_q[c] <= !pick_write[c];
+        end
+      end
+    end
+
+    `FY_ASSERT(a_req_stable,
+               req_valid_o[c] && !req_ready_i[c] |=> req_valid_o[c] && $stable(req_o[c]), cclk_i,
+               c_rst_n)
+    `FY_ASSERT_KNOWN(a_req_valid_known, req_valid_o[c], cclk_i, c_rst_n)
+  end
+
+  assign wq_pop = wq_drop || |(admit & pick_write);
+  assign b_push = wq_pop && wq_head.last;
+
+  // DRAIN AND READY
+  // After a reset of either domain the back end waits until every read it
+  // had issued has returned before the front may accept again.
+  logic [NUM_CHANNELS-1:0][InflightW-1:0] inflight_q;
+  logic                                   inflight_any;
+
+  assign inflight_any = |inflight_q;
+
+  always_ff @(posedge cclk_i or negedge c_rst_n) begin
+    if (!c_rst_n) begin
+      drain_q   <= 1'b1;
+      back_up_q <= 1'b0;
+    end else begin
+      if (!inflight_any) begin
+        drain_q <= 1'b0;
+      end
+      back_up_q <= !drain_q && ctrl_ready_i;
+    end
+  end
+
+  // READS IN FLIGHT
+  // Kept through a port reset, because the channels still return the data.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_inflight
+    logic issue;
+
+    assign issue = admit[c] && !pick_write[c];
+
+    always_ff @(posedge cclk_i or negedge crst_ni) begin
+      if (!crst_ni) begin
+        inflight_q[c] <= '0;
+      end else begin
+        inflight_q[c] <= inflight_q[c] + InflightW'(issue) - InflightW'(rob_wr_valid_i[c]);
+      end
+    end
+
+    `FY_ASSERT(a_return_owned, rob_wr_valid_i[c] |-> inflight_q[c] != '0 || issue, cclk_i, crst_ni)
+    `FY_ASSERT(a_inflight_bound, inflight_q[c] <= InflightW'(ROB_BANK_SLOTS), cclk_i, crst_ni)
+  end
+
+  // IDLE
+  logic idle_q;
+
+  always_ff @(posedge cclk_i or negedge crst_ni) begin
+    if (!crst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !inflight_any && !ar_back_valid && !write_backlog && !rd_busy && !wr_busy
+          && !(|rq_valid) && !wq_valid && rob_empty;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+  // ASSERTIONS
+  `FY_ASSERT(a_ar_push_room, ar_push |-> ar_fifo_ready, aclk_i, a_rst_n)
+  `FY_ASSERT(a_r_push_room, r_back_push |-> r_fifo_ready, cclk_i, c_rst_n)
+  `FY_ASSERT(a_b_push_room, b_push |-> b_space, cclk_i, c_rst_n)
+  `FY_ASSERT(a_no_offer_draining, drain_q |-> req_valid_o == '0, cclk_i, c_rst_n)
+  `FY_ASSERT_KNOWN(a_idle_known, idle_o, cclk_i, crst_ni)
+
+endmodule

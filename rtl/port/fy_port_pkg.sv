@@ -1,0 +1,69 @@
+// Types passed between the blocks of one AXI port.
+package fy_port_pkg;
+
+  import fy_pkg::*;
+
+  // SIZES
+  localparam int unsigned READ_TAG_W = $clog2(MAX_READS);
+  localparam int unsigned WRITE_PTR_W = $clog2(MAX_WRITES);
+  localparam int unsigned BEAT_COUNT_W = AXI_LEN_W + 1;
+  localparam int unsigned CMD_FIFO_DEPTH = 16;  // AR, AW and B crossings
+  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH) + 1;
+  localparam int unsigned DATA_FIFO_DEPTH = 8;  // W and R crossings
+  localparam int unsigned DATA_LEVEL_W = $clog2(DATA_FIFO_DEPTH) + 1;
+  localparam int unsigned READ_FIFO_DEPTH = 16;
+  localparam int unsigned WRITE_FIFO_DEPTH = 2;
+  localparam int unsigned ROB_WINDOW = 4;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+
+  // CLOCK CROSSINGS
+  typedef struct packed {
+    logic [READ_TAG_W-1:0] tag;
+    axi_ar_t               ar;
+  } port_ar_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } port_w_t;
+
+  typedef struct packed {
+    logic [READ_TAG_W-1:0] tag;
+    axi_r_t                r;
+  } port_r_t;
+
+  // BURST WALKER COMMAND
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [AXI_SIZE_W-1:0] size;
+    axi_burst_e            burst;
+  } burst_cmd_t;
+
+  // SPLIT REQUESTS
+  typedef struct packed {
+    logic [BURST_ADDR_W-1:0] baddr;
+    logic [ROB_SLOT_W-1:0]   slot;
+    logic [DEADLINE_W-1:0]   deadline;
+  } read_req_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]     id;
+    logic                    last;      // last beat of its burst
+    logic                    err;       // some beat of the burst failed its region
+    logic                    drop;      // this beat failed its region
+    logic [BURST_ADDR_W-1:0] baddr;
+    logic [DEADLINE_W-1:0]   deadline;
+    logic [AXI_STRB_W-1:0]   strb;
+    logic [AXI_DATA_W-1:0]   data;
+  } write_req_t;
+
+  // ROB TRANSACTION
+  typedef struct packed {
+    logic [READ_TAG_W-1:0]                   tag;
+    logic [AXI_ID_W-1:0]                     id;
+    logic                                    bank;       // bank of the next beat
+    logic [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] next_slot;  // next beat slot in each bank
+  } rob_txn_t;
+
+endpackage
