@@ -4,7 +4,7 @@ BUILD := build
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(TEST_DIR)/results.txt
 
-UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched unit-port
+UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched unit-port unit-mapq unit-rdret
 TOP_TESTS :=
 
 VERILATOR ?= verilator
@@ -40,7 +40,7 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 
 # Register file macro branch of fy_ram_1r1w, as depth:width:macro:tiles
 RAM_MACRO_CASES := 32:46:fakeregfile_32x46:1 20:100:fakeregfile_32x46:3 \
-	48:256:fakeregfile_64x64:4 128:64:fakeregfile_128x64:1
+	48:288:fakeregfile_64x64:5 64:256:fakeregfile_64x64:4 128:64:fakeregfile_128x64:1
 
 elab-ram-macros:
 	@mkdir -p $(BUILD)/elab
@@ -126,7 +126,7 @@ unit-common: $(UNIT_COMMON_BIN)
 	done
 
 # UNIT AND TOP BENCHES
-include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk
+include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk
 
 # MODEL
 model:

@@ -24,3 +24,9 @@ rtl/port/fy_port_wr_split.sv
 rtl/port/fy_port_rob.sv
 rtl/port/fy_port_front.sv
 rtl/port/fy_port.sv
+rtl/mapq/fy_mapq_alloc.sv
+rtl/mapq/fy_mapq_age.sv
+rtl/mapq/fy_mapq_dep.sv
+rtl/mapq/fy_mapq_urgency.sv
+rtl/mapq/fy_mapq.sv
+rtl/rdret/fy_rdret.sv

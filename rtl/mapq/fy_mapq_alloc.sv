@@ -1,0 +1,94 @@
+// Queue entry allocation and admission space for one channel.
+module fy_mapq_alloc
+  import fy_pkg::*;
+#(
+    parameter int unsigned DEPTH = QUEUE_DEPTH,
+    parameter int unsigned RT_PORT = MAX_PORTS,
+    localparam int unsigned IdxWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [QUEUE_IDX_W-1:0] rt_reserve_i,
+    input  logic [      DEPTH-1:0] valid_i,         // registered entry valid
+    input  logic                   adm_valid_i,
+    input  logic [            1:0] leave_count_i,
+    output logic [      DEPTH-1:0] alloc_onehot_o,
+    output logic [   IdxWidth-1:0] alloc_idx_o,
+    output logic                   space_gen_o,
+    output logic                   space_rt_o
+);
+
+  `include "fy_assert.svh"
+
+  localparam int unsigned CountWidth = QUEUE_IDX_W + 1;
+
+  // LOWEST FREE ENTRY
+  logic [DEPTH-1:0] free;
+  logic [DEPTH-1:0] lower_free;
+
+  assign free = ~valid_i;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_lower
+    localparam logic [DEPTH-1:0] Below = (DEPTH'(1) << i) - DEPTH'(1);
+
+    assign lower_free[i] = (free & Below) != '0;
+  end
+
+  assign alloc_onehot_o = free & ~lower_free;
+
+  always_comb begin
+    alloc_idx_o = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      alloc_idx_o |= alloc_onehot_o[i] ? IdxWidth'(i) : '0;
+    end
+  end
+
+  // FREE COUNT
+  logic [CountWidth-1:0] free_count_q;
+  logic [CountWidth-1:0] free_count_d;
+
+  assign free_count_d = free_count_q + CountWidth'(leave_count_i) - CountWidth'(adm_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= CountWidth'(DEPTH);
+    end else begin
+      free_count_q <= free_count_d;
+    end
+  end
+
+  // SPACE
+  // The request in this cycle is counted, so a grant made now still finds an
+  // entry when it arrives next cycle. General ports leave the reserve free.
+  localparam bit HasRtPort = RT_PORT < MAX_PORTS;
+
+  logic [CountWidth-1:0] reserve;
+  logic [CountWidth-1:0] need_rt;
+  logic [CountWidth-1:0] need_gen;
+
+  assign reserve = HasRtPort ? CountWidth'(rt_reserve_i) : '0;
+  assign need_rt = CountWidth'(1) + CountWidth'(adm_valid_i);
+  assign need_gen = need_rt + reserve;
+
+  assign space_rt_o = free_count_q >= need_rt;
+  assign space_gen_o = free_count_q >= need_gen;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [CountWidth-1:0] free_popcount;
+
+  always_comb begin
+    free_popcount = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      free_popcount += CountWidth'(free[i]);
+    end
+  end
+
+  `FY_ASSERT(a_free_count, free_count_q == free_popcount, clk_i, rst_ni)
+`endif
+  `FY_ASSERT(a_adm_has_entry, adm_valid_i |-> free != '0, clk_i, rst_ni)
+  `FY_ASSERT(a_alloc_onehot, $onehot0(alloc_onehot_o), clk_i, rst_ni)
+  `FY_ASSERT(a_free_count_range, free_count_q <= CountWidth'(DEPTH), clk_i, rst_ni)
+  `FY_ASSERT_KNOWN(a_space_known, {space_gen_o, space_rt_o}, clk_i, rst_ni)
+
+endmodule
