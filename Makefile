@@ -4,7 +4,7 @@ BUILD := build
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(TEST_DIR)/results.txt
 
-UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched unit-port unit-mapq unit-rdret
+UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched unit-port unit-mapq unit-rdret unit-regs unit-fsw
 TOP_TESTS :=
 
 VERILATOR ?= verilator
@@ -126,7 +126,7 @@ unit-common: $(UNIT_COMMON_BIN)
 	done
 
 # UNIT AND TOP BENCHES
-include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk
+include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk dv/unit/regs/regs.mk dv/unit/fsw/fsw.mk
 
 # MODEL
 model:

@@ -1,5 +1,7 @@
 +incdir+rtl/common
 rtl/common/fy_pkg.sv
+rtl/regs/fy_regs_pkg.sv
+rtl/fsw/fy_fsw_pkg.sv
 rtl/port/fy_port_pkg.sv
 rtl/sched/fy_sched_pkg.sv
 rtl/common/fy_sync.sv
@@ -30,3 +32,12 @@ rtl/mapq/fy_mapq_dep.sv
 rtl/mapq/fy_mapq_urgency.sv
 rtl/mapq/fy_mapq.sv
 rtl/rdret/fy_rdret.sv
+rtl/regs/fy_regs_file.sv
+rtl/regs/fy_regs_cfg_cdc.sv
+rtl/regs/fy_regs_table_cdc.sv
+rtl/regs/fy_regs.sv
+rtl/fsw/fy_fsw_hs.sv
+rtl/fsw/fy_fsw_pd.sv
+rtl/fsw/fy_fsw.sv
+rtl/core/fy_lpddrc.sv
+rtl/top/fy_lpddrc_p4.sv

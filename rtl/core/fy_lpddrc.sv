@@ -133,6 +133,25 @@ module fy_lpddrc
   rob_wr_t      [NUM_CHANNELS-1:0]                   rob_wr;
   logic         [NUM_CHANNELS-1:0][            15:0] err_count;
 
+  // PORT CONFIGURATION
+
+  // Ports the variant lacks see zero, which no queue entry can name.
+
+  for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port_cfg
+
+    if (p < NUM_PORTS) begin : g_used
+
+      assign port_cfg[p] = port_cfg_used[p];
+
+    end else begin : g_absent
+
+      assign port_cfg[p] = '0;
+
+    end
+
+  end
+
+
   // PORTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     localparam bit IsRt = (p == RT_PORT);
@@ -145,7 +164,6 @@ module fy_lpddrc
         .rst_no(arst_n)
     );
 
-    assign port_cfg_used[p] = port_cfg[p];
 
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rob_sel
       assign port_rob_wr_valid[p][c] = rob_wr_valid[c] && (rob_wr[c].port == PORT_W'(p));
@@ -442,7 +460,7 @@ module fy_lpddrc
 
   // REGISTERS
   fy_regs #(
-      .NUM_PORTS (MAX_PORTS),
+      .NUM_PORTS (NUM_PORTS),
       .APB_ADDR_W(APB_ADDR_W)
   ) u_regs (
       .pclk_i        (pclk_i),
@@ -462,7 +480,7 @@ module fy_lpddrc
       .cclk_i        (cclk_i),
       .crst_ni       (crst_n),
       .cfg_o         (cfg),
-      .port_cfg_o    (port_cfg),
+      .port_cfg_o    (port_cfg_used),
       .sw_cmd_valid_o(sw_cmd_valid),
       .sw_cmd_o      (sw_cmd),
       .table_req_i   (table_req),

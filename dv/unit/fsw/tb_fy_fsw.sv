@@ -1,0 +1,914 @@
+// Unit testbench for the sequencer with models of the clock generator, PHY and channels.
+`timescale 1ps / 1ps
+
+module tb_fy_fsw;
+  import fy_pkg::*;
+
+  // PARAMETERS
+  localparam int unsigned Switches = 40;
+  localparam int unsigned OverheadLimit = 96;  // cycles, from the requirements
+  localparam int unsigned StepTimeout = 20000;  // cclk cycles for any awaited event
+  localparam int unsigned HalfPeriod[3] = '{1562, 3125, 6250};
+
+  // CLOCK GENERATOR MODEL
+  logic              cclk = 1'b0;
+  int unsigned       cclk_half = HalfPeriod[2];
+  int unsigned       clk_sp_now = 2;  // rate cclk runs at
+  int unsigned       clk_changes = 0;
+  logic              clk_req;
+  logic        [1:0] clk_sp;
+  logic              clk_stop;
+  logic              clk_ack = 1'b0;
+
+  bit                cclk_run = 1'b1;
+  logic              wake;  // stands for wake_o of the core
+  bit                bench_wake = 1'b0;
+  int unsigned       clk_stops = 0;
+
+  always begin
+    #(cclk_half);
+    if (cclk_run || cclk) cclk = ~cclk;
+  end
+
+  initial begin
+    forever begin
+      wait (clk_req === 1'b1);
+      #($urandom_range(300_000, 50_000));  // lock time
+      @(negedge cclk);
+      if (!clk_stop) begin
+        cclk_half  = HalfPeriod[clk_sp];
+        clk_sp_now = clk_sp;
+        clk_changes++;
+        clk_ack = 1'b1;
+      end else begin
+        check(clk_sp == clk_sp_now, "clock stop request names another set point");
+        clk_ack = 1'b1;
+        #($urandom_range(20_000, 1_000));
+        clk_stops++;
+        cclk_run = 1'b0;
+        #($urandom_range(50_000, 1_000));
+        wait (wake === 1'b1);
+        cclk_run = 1'b1;
+      end
+      wait (clk_req === 1'b0);
+      #($urandom_range(20_000, 1_000));
+      @(negedge cclk);
+      clk_ack = 1'b0;
+    end
+  end
+
+  assign wake = bench_wake || !ports_idle;
+
+  // RESET
+  logic cresetn = 1'b1;
+  logic rst_n;
+
+  fy_reset_sync u_rst_sync (
+      .clk_i (cclk),
+      .rst_ni(cresetn),
+      .rst_no(rst_n)
+  );
+
+  // DUT
+  ctrl_cfg_t                      cfg = '0;
+  logic                           sw_cmd_valid = 1'b0;
+  sw_cmd_t                        sw_cmd = '0;
+  logic                           table_req;
+  logic        [        SP_W-1:0] table_sp;
+  logic                           table_valid = 1'b0;
+  timing_t                        table_timing = '0;
+  mrw_table_t                     table_mrw = '0;
+  timing_t                        timing;
+  logic        [        SP_W-1:0] cur_sp;
+  logic                           ctrl_ready;
+  logic                           admit_stop;
+  logic                           hold;
+  logic        [NUM_CHANNELS-1:0] inj_valid;
+  phy_cmd_t    [NUM_CHANNELS-1:0] inj_cmd;
+  logic        [NUM_CHANNELS-1:0] inj_ready = '0;
+  logic        [NUM_CHANNELS-1:0] q_empty = '1;
+  logic        [NUM_CHANNELS-1:0] inflight = '0;
+  logic                           ref_settle;
+  logic        [NUM_CHANNELS-1:0] ref_settled = '0;
+  logic                           self_refresh;
+  logic        [NUM_CHANNELS-1:0] step_down = '0;
+  logic        [NUM_CHANNELS-1:0] err_at_floor = '0;
+  logic                           rt_present = 1'b0;
+  logic                           ports_idle = 1'b0;
+  logic                           rt_idle = 1'b0;
+  logic        [             7:0] rt_level = '0;
+  logic        [NUM_CHANNELS-1:0] phy_req;
+  phy_req_e                       phy_req_type;
+  logic        [        SP_W-1:0] phy_req_sp;
+  logic        [NUM_CHANNELS-1:0] phy_ack = '0;
+  logic                           switch_busy;
+  logic                           sr_state;
+  logic        [NUM_CHANNELS-1:0] power_down;
+  logic                           wm_timeout;
+  ctrl_event_t                    ctrl_event;
+
+  fy_fsw u_dut (
+      .clk_i               (cclk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .sw_cmd_valid_i      (sw_cmd_valid),
+      .sw_cmd_i            (sw_cmd),
+      .table_req_o         (table_req),
+      .table_sp_o          (table_sp),
+      .table_valid_i       (table_valid),
+      .table_timing_i      (table_timing),
+      .table_mrw_i         (table_mrw),
+      .timing_o            (timing),
+      .cur_sp_o            (cur_sp),
+      .ctrl_ready_o        (ctrl_ready),
+      .admit_stop_o        (admit_stop),
+      .hold_o              (hold),
+      .inj_valid_o         (inj_valid),
+      .inj_cmd_o           (inj_cmd),
+      .inj_ready_i         (inj_ready),
+      .q_empty_i           (q_empty),
+      .inflight_i          (inflight),
+      .banks_idle_i        ('1),
+      .ports_idle_i        (ports_idle),
+      .ref_settle_o        (ref_settle),
+      .ref_settled_i       (ref_settled),
+      .self_refresh_o      (self_refresh),
+      .step_down_i         (step_down),
+      .err_at_floor_i      (err_at_floor),
+      .rt_present_i        (rt_present),
+      .rt_idle_i           (rt_idle),
+      .rt_level_i          (rt_level),
+      .clk_req_o           (clk_req),
+      .clk_sp_o            (clk_sp),
+      .clk_stop_o          (clk_stop),
+      .clk_ack_i           (clk_ack),
+      .phy_req_o           (phy_req),
+      .phy_req_type_o      (phy_req_type),
+      .phy_req_sp_o        (phy_req_sp),
+      .phy_ack_i           (phy_ack),
+      .switch_busy_o       (switch_busy),
+      .self_refresh_state_o(sr_state),
+      .power_down_o        (power_down),
+      .wm_timeout_o        (wm_timeout),
+      .event_o             (ctrl_event)
+  );
+
+  // CHECK COUNTS
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endfunction
+
+  // TABLES
+  timing_t    sp_timing[3];
+  mrw_table_t sp_mrw   [3];
+
+  function automatic void tables_randomize();
+    for (int unsigned s = 0; s < 3; s++) begin
+      sp_timing[s] = timing_t'({
+        $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+      });
+      sp_timing[s].t_refipb = 12'($urandom_range(200, 50));
+      for (int unsigned n = 0; n < MRW_ENTRIES; n++) begin
+        sp_mrw[s][n].valid = ($urandom_range(3) != 0);
+        sp_mrw[s][n].after = $urandom_range(1);
+        sp_mrw[s][n].addr  = 8'($urandom());
+        sp_mrw[s][n].data  = 8'($urandom());
+        sp_mrw[s][n].delay = ($urandom_range(3) == 0) ? 8'($urandom_range(6)) : 8'd0;
+      end
+    end
+  endfunction
+
+  // Table copy answers after a random time, and only for the raised request.
+  int unsigned table_delay_extra = 0;
+
+  initial begin
+    forever begin
+      @(posedge cclk);
+      if (rst_n && table_req && !table_valid) begin
+        repeat ($urandom_range(12, 4) + table_delay_extra) @(posedge cclk);
+        if (table_req) begin
+          #1;
+          table_timing = sp_timing[table_sp];
+          table_mrw    = sp_mrw[table_sp];
+          table_valid  = 1'b1;
+          @(posedge cclk);
+          #1;
+          table_valid = 1'b0;
+          wait (!table_req || !rst_n);
+        end
+      end
+    end
+  end
+
+  // PHY MODEL
+  int unsigned phy_delay_max = 8;
+  int unsigned phy_delay_min = 1;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_phy
+    initial begin
+      forever begin
+        wait (phy_req[c] === 1'b1);
+        repeat ($urandom_range(phy_delay_max, 1)) @(posedge cclk);
+        #1;
+        phy_ack[c] = 1'b1;
+        wait (phy_req[c] === 1'b0);
+        repeat ($urandom_range(phy_delay_max, phy_delay_min)) @(posedge cclk);
+        #1;
+        phy_ack[c] = 1'b0;
+      end
+    end
+  end
+
+  // SCHEDULER MODEL
+  // Issues an injected command after a random wait that stands for the
+  // programmed DRAM waits, and logs it.
+  typedef struct {
+    phy_cmd_e cmd;
+    logic [7:0] addr;
+    logic [7:0] data;
+    longint cycle;
+    int unsigned waited;  // cycles of modelled DRAM wait before the issue
+  } issued_t;
+
+  issued_t                        issued              [NUM_CHANNELS] [$];
+  int unsigned                    inj_wait            [NUM_CHANNELS];
+  int unsigned                    inj_waited          [NUM_CHANNELS];
+  longint                         cycle = 0;
+  phy_cmd_t                       inj_held            [NUM_CHANNELS];
+  logic        [NUM_CHANNELS-1:0] inj_valid_past = '0;
+  logic        [NUM_CHANNELS-1:0] inj_ready_past = '0;
+
+  always @(posedge cclk) begin
+    cycle <= cycle + 1;
+    inj_valid_past <= inj_valid;
+    inj_ready_past <= inj_ready;
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_sched
+    always @(posedge cclk or negedge rst_n) begin
+      if (!rst_n) begin
+        inj_ready[c]  <= 1'b0;
+        inj_wait[c]   <= $urandom_range(3);
+        inj_waited[c] <= 0;
+      end else begin
+        inj_ready[c] <= 1'b0;
+        if (inj_valid[c] && inj_ready[c]) begin
+          if (inj_cmd[c].cmd inside {CMD_PREAB, CMD_SRE}) begin
+            check(!inflight[c] && (hold || q_empty[c]), $sformatf(
+                  "ch%0d: %s with the channel not quiet", c, inj_cmd[c].cmd.name()));
+          end
+          issued[c].push_back('{inj_cmd[c].cmd, inj_cmd[c].mr_addr, inj_cmd[c].mr_data, cycle,
+                              inj_waited[c]});
+          inj_waited[c] <= 0;
+          inj_wait[c]   <= ($urandom_range(7) == 0) ? $urandom_range(30, 8) : $urandom_range(3);
+        end else if (inj_valid[c]) begin
+          if (inj_wait[c] == 0) begin
+            inj_ready[c] <= 1'b1;
+          end else begin
+            inj_wait[c]   <= inj_wait[c] - 1;
+            inj_waited[c] <= inj_waited[c] + 1;
+          end
+        end
+        // A command is held until it is taken.
+        if (inj_valid[c] && inj_valid_past[c] && !inj_ready_past[c]) begin
+          check(inj_cmd[c] == inj_held[c], "injected command changed before it was taken");
+        end
+        inj_held[c] <= inj_cmd[c];
+        if (inj_valid_past[c] && !inj_ready_past[c]) begin
+          check(inj_valid[c], "injected command withdrawn before it was taken");
+        end
+      end
+    end
+  end
+
+  // QUEUE, READ AND REFRESH MODELS
+  bit     traffic = 1'b0;
+  longint settle_wait = 0;
+
+  initial begin
+    forever begin
+      @(posedge cclk);
+      if (traffic && ctrl_ready && !admit_stop) begin
+        #1;
+        q_empty  = '0;
+        inflight = '1;
+      end
+      if (admit_stop && !q_empty[0] && ctrl_ready) begin
+        // Drain mode serves the queue first, with reads in flight coming and
+        // going, and hold mode only finishes reads.
+        if (!hold) begin
+          repeat ($urandom_range(
+              40, 5
+          )) begin
+            @(posedge cclk);
+            #1;
+            inflight = NUM_CHANNELS'($urandom_range(3));
+          end
+          #1;
+          inflight = '1;
+        end
+        repeat ($urandom_range(20, 3)) @(posedge cclk);
+        #1;
+        inflight = '0;
+        if (!hold) q_empty = '1;
+        wait (!admit_stop || !rst_n);
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge cclk);
+      if (ref_settle && !ref_settled[0]) begin
+        int unsigned w;
+        w = $urandom_range(3) == 0 ? $urandom_range(60, 1) : 0;
+        repeat (w) @(posedge cclk);
+        settle_wait += w;
+        #1;
+        ref_settled = '1;
+      end else if (!ref_settle) begin
+        #1;
+        ref_settled = '0;
+      end
+    end
+  end
+
+  // HANDSHAKE MONITORS
+  // Values sampled at a rising edge belong to the cycle that ends there, so
+  // every stamp below uses one counter and one sampling point.
+  longint hs_latency = 0;  // cycles from request edge to acknowledge edge, summed
+  longint phy_edge_cycle = 0;
+  longint clk_edge_cycle = 0;
+  longint stop_cycle = 0;
+  longint resume_cycle = 0;
+  longint empty_cycle = 0;
+  int unsigned timing_changes = 0;
+  bit clk_acked_seen = 1'b0;  // acknowledge rose in the current clock handshake
+  logic clk_req_past = 1'b0;
+  logic clk_ack_past = 1'b0;
+  logic phy_req_past = 1'b0;
+  logic [NUM_CHANNELS-1:0] phy_ack_past = '0;
+  logic stop_past = 1'b0;
+  logic empty_past = 1'b0;
+  timing_t timing_past = '0;
+
+  always @(posedge cclk) begin
+    if (rst_n) begin
+      if (clk_req && !clk_req_past) begin
+        check(!clk_ack, "clock request rose with its acknowledge high");
+        check(clk_stop || (&phy_req && &phy_ack),
+              "clock request outside an acknowledged PHY request");
+        check(!clk_stop || sr_state, "clock stop request outside self-refresh");
+        clk_edge_cycle = cycle;
+        clk_acked_seen = 1'b0;
+      end
+      if (!clk_req && clk_req_past) clk_edge_cycle = cycle;
+      if (clk_ack && !clk_ack_past) begin
+        hs_latency += cycle - clk_edge_cycle;
+        clk_acked_seen = 1'b1;
+      end
+      if (!clk_ack && clk_ack_past) hs_latency += cycle - clk_edge_cycle;
+      if (phy_req[0] && !phy_req_past) begin
+        check(phy_ack == '0, "PHY request rose with an acknowledge high");
+        phy_edge_cycle = cycle;
+      end
+      if (!phy_req[0] && phy_req_past) begin
+        check(!clk_req && !clk_ack, "PHY request fell before the clock handshake ended");
+        phy_edge_cycle = cycle;
+      end
+      if (phy_req[0] && (&phy_ack) && !(&phy_ack_past)) hs_latency += cycle - phy_edge_cycle;
+      if (!phy_req[0] && (phy_ack == '0) && (phy_ack_past != '0)) begin
+        hs_latency += cycle - phy_edge_cycle;
+      end
+      check(phy_req[0] == phy_req[1], "PHY requests of the two channels differ");
+      if (timing != timing_past) begin
+        timing_changes++;
+        check(clk_acked_seen && clk_sp_now == clk_sp,
+              "timing table changed before the clock acknowledge");
+        check(self_refresh || !ctrl_ready, "timing table changed outside self-refresh");
+      end
+      if (admit_stop && !stop_past) stop_cycle = cycle;
+      if (!admit_stop && stop_past) resume_cycle = cycle;
+      if ((&q_empty) && !(|inflight) && !empty_past) empty_cycle = cycle;
+    end
+    clk_req_past = clk_req;
+    clk_ack_past = clk_ack;
+    phy_req_past = phy_req[0];
+    phy_ack_past = phy_ack;
+    stop_past    = admit_stop;
+    empty_past   = (&q_empty) && !(|inflight);
+    timing_past  = timing;
+  end
+
+  // TRACE
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+  always @(posedge cclk) begin
+    if (trace && u_dut.state_q != u_dut.state_d) begin
+      $display("%0t trace: %s -> %s", $time, u_dut.state_q.name(), u_dut.state_d.name());
+    end
+    if (trace && (u_dut.sr_count_q % 64 == 1)) begin
+      $display("%0t trace: sr_count %0d idle_all %b want %b pd %b req %b ack %b stop %b", $time,
+               u_dut.sr_count_q, u_dut.idle_all, u_dut.want_action, power_down, clk_req, clk_ack,
+               clk_stop);
+    end
+  end
+
+  // EVENTS
+  int unsigned switch_done_count = 0;
+  int unsigned init_done_count = 0;
+  int unsigned refused_count = 0;
+  int unsigned step_event_count = 0;
+
+  always @(posedge cclk) begin
+    if (rst_n) begin
+      if (ctrl_event.switch_done) switch_done_count++;
+      if (ctrl_event.init_done) init_done_count++;
+      if (ctrl_event.sw_cmd_refused) refused_count++;
+      if (ctrl_event.step_down) step_event_count++;
+    end
+  end
+
+  // EXPECTED COMMAND ORDER
+  function automatic void expect_mrw(input int c, input int unsigned sp, input int phase,
+                                     input string what);
+    // phase: 0 every entry, 1 before, 2 after
+    for (int unsigned n = 0; n < MRW_ENTRIES; n++) begin
+      if (sp_mrw[sp][n].valid && (phase == 0 || sp_mrw[sp][n].after == (phase == 2))) begin
+        if (issued[c].size() == 0) begin
+          check(1'b0, $sformatf("%s: MRW %0d missing", what, n));
+          return;
+        end
+        check(
+            issued[c][0].cmd == CMD_MRW && issued[c][0].addr == sp_mrw[sp][n].addr
+              && issued[c][0].data == sp_mrw[sp][n].data,
+            $sformatf(
+            "%s: expected MRW %0d (0x%02x 0x%02x), got %s",
+            what,
+            n,
+            sp_mrw[sp][n].addr,
+            sp_mrw[sp][n].data,
+            issued[c][0].cmd.name()
+            ));
+        void'(issued[c].pop_front());
+      end
+    end
+  endfunction
+
+  function automatic void expect_cmd(input int c, input phy_cmd_e cmd, input string what);
+    if (issued[c].size() == 0) begin
+      check(1'b0, $sformatf("%s: %s missing", what, cmd.name()));
+      return;
+    end
+    check(issued[c][0].cmd == cmd, $sformatf(
+          "%s: expected %s, got %s", what, cmd.name(), issued[c][0].cmd.name()));
+    void'(issued[c].pop_front());
+  endfunction
+
+  function automatic int unsigned mrw_delay_sum(input int unsigned sp, input int phase);
+    int unsigned sum = 0;
+    for (int unsigned n = 0; n < MRW_ENTRIES; n++) begin
+      if (sp_mrw[sp][n].valid && (phase == 0 || sp_mrw[sp][n].after == (phase == 2))) begin
+        sum += sp_mrw[sp][n].delay;
+      end
+    end
+    return sum;
+  endfunction
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge cclk);
+  endtask
+
+  `define WAIT_FOR(what, cond) \
+    begin \
+      int unsigned waited = 0; \
+      while (!(cond) && waited < StepTimeout) begin \
+        @(posedge cclk); \
+        waited++; \
+      end \
+      check((cond), $sformatf("timed out waiting for %s", what)); \
+    end
+
+  task automatic send_cmd(input sw_op_e op, input int unsigned sp);
+    @(posedge cclk);
+    #1;
+    sw_cmd_valid = 1'b1;
+    sw_cmd       = '{op: op, sp: SP_W'(sp)};
+    @(posedge cclk);
+    #1;
+    sw_cmd_valid = 1'b0;
+  endtask
+
+  // INITIALIZATION
+  task automatic run_init(input int unsigned boot_sp);
+    int unsigned inits;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    inits = init_done_count;
+    wait_cycles(20);
+    check(!ctrl_ready && table_req == 0 && phy_req == 0, "sequencer started without INIT_EN");
+    #1;
+    cfg.boot_sp = SP_W'(boot_sp);
+    cfg.init_en = 1'b1;
+    `WAIT_FOR("init table request", table_req === 1'b1)
+    check(table_sp == boot_sp, "init copies a table other than BOOT_SP");
+    `WAIT_FOR("PHY init request", phy_req[0] === 1'b1)
+    check(phy_req_type == PHY_REQ_INIT && phy_req_sp == boot_sp, "PHY init request fields");
+    `WAIT_FOR("controller ready", ctrl_ready === 1'b1)
+    wait_cycles(2);
+    check(clk_sp_now == boot_sp, "cclk not at the boot set point after init");
+    check(cur_sp == boot_sp && timing == sp_timing[boot_sp], "boot table not active");
+    check(init_done_count == inits + 1, "INIT_DONE event count");
+    check(table_req == 0, "table request held after init");
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expect_mrw(c, boot_sp, 0, $sformatf("init ch%0d", c));
+      expect_cmd(c, CMD_REFAB, $sformatf("init ch%0d", c));
+      check(issued[c].size() == 0, $sformatf("init ch%0d: extra commands", c));
+    end
+  endtask
+
+  // SWITCH
+  longint overhead_max = 0;
+  longint overhead_sum = 0;
+  int unsigned switch_count = 0;
+
+  task automatic run_switch(input int unsigned target, input bit drain, input bit by_step);
+    longint      start_cycle;
+    longint      waits;
+    longint      hs_before;
+    longint      settle_before;
+    longint      overhead;
+    int unsigned from_sp;
+    int unsigned dones;
+    string       what;
+    from_sp = cur_sp;
+    what = $sformatf(
+        "switch %0d SP%0d->SP%0d %s%s",
+        switch_count,
+        from_sp,
+        target,
+        drain ? "drain" : "hold",
+        by_step ? " step-down" : ""
+    );
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    cfg.drain_mode = drain;
+    traffic = 1'b1;
+    wait_cycles($urandom_range(20, 2));
+    dones = switch_done_count;
+    hs_before = hs_latency;
+    settle_before = settle_wait;
+    if (by_step) begin
+      @(posedge cclk);
+      #1;
+      step_down[$urandom_range(1)] = 1'b1;
+      @(posedge cclk);
+      #1;
+      step_down = '0;
+    end else begin
+      send_cmd(SW_SWITCH, target);
+    end
+    `WAIT_FOR("admission stop", admit_stop === 1'b1)
+    check(table_sp == target, $sformatf("%s: table of SP%0d copied", what, table_sp));
+    check(hold == !drain, $sformatf("%s: hold output", what));
+    check(switch_busy, $sformatf("%s: SWITCH_BUSY low", what));
+    `WAIT_FOR("admission resume", admit_stop === 1'b0)
+    traffic = 1'b0;
+    wait_cycles(2);
+    check(!hold && !switch_busy && table_req == 0, $sformatf("%s: not released", what));
+    check(cur_sp == target && clk_sp_now == target && timing == sp_timing[target], $sformatf(
+          "%s: new set point not active", what));
+    check(switch_done_count == dones + 1, $sformatf("%s: SWITCH_DONE count", what));
+    // Both channels wait together, so each command costs the longer wait.
+    waits = 0;
+    for (int i = 0; i < issued[0].size() && i < issued[1].size(); i++) begin
+      waits += (issued[0][i].waited > issued[1][i].waited) ? issued[0][i].waited
+          : issued[1][i].waited;
+    end
+    // Command order on both channels
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      string chan;
+      chan = $sformatf("%s ch%0d", what, c);
+      // A channel in power-down leaves it first
+      if (issued[c].size() > 0 && issued[c][0].cmd == CMD_PDX) void'(issued[c].pop_front());
+      expect_cmd(c, CMD_PREAB, chan);
+      expect_mrw(c, target, 1, chan);
+      expect_cmd(c, CMD_SRE, chan);
+      expect_cmd(c, CMD_SRX, chan);
+      expect_mrw(c, target, 2, chan);
+      check(issued[c].size() == 0, $sformatf("%s: extra commands", chan));
+    end
+    // Overhead: cycles from the stop (drain mode: the empty queues) to the
+    // resume, less the modelled DRAM waits, MRW delays and handshake latencies.
+    start_cycle = drain ? empty_cycle : stop_cycle;
+    overhead = resume_cycle - start_cycle - waits
+        - (hs_latency - hs_before) - (settle_wait - settle_before)
+        - mrw_delay_sum(target, 1) - mrw_delay_sum(target, 2);
+    check(overhead <= OverheadLimit, $sformatf(
+          "%s: overhead %0d cycles above %0d", what, overhead, OverheadLimit));
+    if (overhead > overhead_max) overhead_max = overhead;
+    overhead_sum += overhead;
+    switch_count++;
+    $display("%s: overhead %0d cycles", what, overhead);
+  endtask
+
+  // POWER STATES
+  function automatic bit only_cmds(input int c, input phy_cmd_e a, input phy_cmd_e b);
+    foreach (issued[c][i]) begin
+      if (issued[c][i].cmd != a && issued[c][i].cmd != b) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_power_down();
+    int unsigned pde;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    q_empty = '1;
+    inflight = '0;
+    ports_idle = 1'b1;
+    cfg.pd_idle = 16'd20;
+    `WAIT_FOR("power-down", power_down === 2'b11)
+    // Refresh exits: the channels leave at least once per tREFIpb
+    wait_cycles(3 * timing.t_refipb + 60);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      pde = 0;
+      foreach (issued[c][i]) if (issued[c][i].cmd == CMD_PDE) pde++;
+      check(pde >= 3, $sformatf("ch%0d: %0d PDE in three refresh intervals", c, pde));
+      check(only_cmds(c, CMD_PDE, CMD_PDX), $sformatf("ch%0d: other command in power-down", c));
+      for (int i = 1; i < issued[c].size(); i++) begin
+        check(issued[c][i].cmd != issued[c][i-1].cmd, $sformatf("ch%0d: PDE and PDX unpaired", c));
+      end
+    end
+    // A request on one channel wakes only that channel. The other leaves
+    // only when its refresh interval ends. The request comes right after an
+    // entry, so an exit within the bound below is not a refresh exit.
+    `WAIT_FOR("power-down", power_down === 2'b11)
+    begin
+      int unsigned entries;
+      int unsigned waited;
+      entries = issued[0].size();
+      `WAIT_FOR("channel 0 entry", issued[0].size() > entries + 1)
+      #1;
+      q_empty[0] = 1'b0;
+      waited = 0;
+      while (power_down[0] && waited < 40) begin
+        @(posedge cclk);
+        waited++;
+      end
+      check(!power_down[0], "channel 0 stayed in power-down with a request");
+    end
+    wait_cycles(20);
+    for (int i = 1; i < issued[1].size(); i++) begin
+      if (issued[1][i].cmd == CMD_PDX && issued[1][i].cycle > cycle - 25) begin
+        check(issued[1][i].cycle - issued[1][i-1].cycle >= timing.t_refipb,
+              "channel 1 left power-down on a channel 0 request");
+      end
+    end
+    #1;
+    q_empty[0] = 1'b1;
+    // A switch takes both channels out first
+    `WAIT_FOR("power-down", power_down === 2'b11)
+    #1;
+    ports_idle  = 1'b0;
+    cfg.pd_idle = 16'd0;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    run_switch((cur_sp == SP0) ? 1 : 0, 1'b0, 1'b0);
+  endtask
+
+  task automatic test_self_refresh_command();
+    int unsigned stops;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    ports_idle = 1'b1;
+    traffic = 1'b1;
+    wait_cycles(10);
+    stops = clk_stops;
+    send_cmd(SW_SR_ENTER, 0);
+    `WAIT_FOR("self-refresh", sr_state === 1'b1)
+    #1;
+    traffic = 1'b0;
+    // cclk stops here, so the wait is on the model and not on clock edges
+    wait (clk_stops > stops);
+    check(!ctrl_ready || admit_stop, "admission open in self-refresh");
+    // A configuration transfer wakes cclk, the device stays in self-refresh
+    // Waits are in time because cclk may be stopped.
+    #1;
+    bench_wake = 1'b1;
+    #(200_000);
+    bench_wake = 1'b0;
+    #(500_000);
+    check(sr_state, "self-refresh left without a reason");
+    check(clk_stops > stops + 1, "cclk not stopped again after a wake without a reason");
+    #1;
+    bench_wake = 1'b1;
+    send_cmd(SW_SR_EXIT, 0);
+    `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+    `WAIT_FOR("admission", admit_stop === 1'b0)
+    #1;
+    bench_wake = 1'b0;
+    ports_idle = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expect_cmd(c, CMD_PREAB, $sformatf("self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRE, $sformatf("self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRX, $sformatf("self-refresh ch%0d", c));
+      check(issued[c].size() == 0, $sformatf("self-refresh ch%0d: extra commands", c));
+    end
+    check(clk_sp_now == cur_sp, "self-refresh changed the rate");
+    check(!clk_stop && !clk_req, "clock stop request left up");
+  endtask
+
+  task automatic test_self_refresh_idle();
+    int unsigned stops;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    q_empty = '1;
+    inflight = '0;
+    ports_idle = 1'b1;
+    cfg.pd_idle = 16'd10;
+    cfg.sr_idle = 24'd300;
+    stops = clk_stops;
+    // cclk stops here, so the wait is on the model and not on clock edges
+    wait (clk_stops > stops);
+    check(sr_state && power_down == '0, "idle self-refresh state");
+    // Port activity raises wake and ends self-refresh
+    #(100_000);
+    ports_idle = 1'b0;
+    `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+    `WAIT_FOR("admission", admit_stop === 1'b0)
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      while (issued[c].size() > 0 && issued[c][0].cmd inside {CMD_PDE, CMD_PDX}) begin
+        void'(issued[c].pop_front());
+      end
+      expect_cmd(c, CMD_PREAB, $sformatf("idle self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRE, $sformatf("idle self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRX, $sformatf("idle self-refresh ch%0d", c));
+      check(issued[c].size() == 0, $sformatf("idle self-refresh ch%0d: extra commands", c));
+    end
+    #1;
+    cfg.pd_idle = 16'd0;
+    cfg.sr_idle = 24'd0;
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    int unsigned target;
+    int unsigned refused;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_fy_fsw: seed %0d", seed);
+    tables_randomize();
+    #1;
+    cresetn = 1'b0;
+    #20_000;
+    cresetn = 1'b1;
+    wait (rst_n);
+
+    // Commands before initialization are refused
+    refused = refused_count;
+    send_cmd(SW_SWITCH, 1);
+    wait_cycles(2);
+    check(refused_count == refused + 1, "command before initialization not refused");
+
+    run_init($urandom_range(2));
+
+    // Random switches in both modes
+    for (int unsigned i = 0; i < Switches; i++) begin
+      do target = $urandom_range(2); while (target == cur_sp);
+      run_switch(target, $urandom_range(1), 1'b0);
+    end
+
+    // Step-down from the error policy
+    #1;
+    cfg.auto_step_down = 1'b1;
+    if (cur_sp == SP2) run_switch(0, 1'b0, 1'b0);
+    run_switch(cur_sp + 1, 1'b0, 1'b1);
+
+    // Step-down takes precedence over a pending switch to a higher rate
+    if (cur_sp != SP0) run_switch(0, 1'b1, 1'b0);
+    begin
+      int unsigned dones;
+      dones = switch_done_count;
+      table_delay_extra = 40;
+      send_cmd(SW_SWITCH, 1);
+      `WAIT_FOR("busy", switch_busy === 1'b1)
+      send_cmd(SW_SWITCH, 0);
+      @(posedge cclk);
+      #1;
+      step_down = 2'b01;
+      @(posedge cclk);
+      #1;
+      step_down = '0;
+      table_delay_extra = 0;
+      `WAIT_FOR("first switch end", switch_busy === 1'b0)
+      `WAIT_FOR("second switch", switch_busy === 1'b1)
+      `WAIT_FOR("second table request", table_req === 1'b1)
+      check(table_sp == SP2, "step-down did not go ahead of the software switch");
+      `WAIT_FOR("second switch end", switch_busy === 1'b0)
+      `WAIT_FOR("third switch", switch_busy === 1'b1)
+      `WAIT_FOR("third table request", table_req === 1'b1)
+      check(table_sp == SP0, "pending software switch lost after the step-down");
+      `WAIT_FOR("third switch end", switch_busy === 1'b0)
+      wait_cycles(4);
+      check(switch_done_count == dones + 3, "switch count with a step-down in between");
+      check(cur_sp == SP0, "set point after the three switches");
+    end
+    #1;
+    cfg.auto_step_down = 1'b0;
+
+    // Refused commands: SP3 and a second pending command
+    refused = refused_count;
+    send_cmd(SW_SWITCH, 3);
+    wait_cycles(2);
+    check(refused_count == refused + 1, "switch to SP3 not refused");
+
+    refused = refused_count;
+    send_cmd(SW_SR_EXIT, 0);
+    wait_cycles(2);
+    check(refused_count == refused + 1, "self-refresh exit outside self-refresh not refused");
+
+    // A withdrawal before the table copy drops the switch
+    table_delay_extra = 60;
+    send_cmd(SW_SWITCH, (cur_sp == SP0) ? 1 : 0);
+    `WAIT_FOR("table request", table_req === 1'b1)
+    wait_cycles(3);
+    send_cmd(SW_NONE, 0);
+    wait_cycles(3);
+    check(!table_req && !switch_busy && !admit_stop, "withdrawn switch still running");
+    table_delay_extra = 0;
+    wait_cycles(100);
+    check(!switch_busy, "withdrawn switch restarted");
+
+    // Real-time port watermark wait, met and timed out
+    #1;
+    rt_present = 1'b1;
+    cfg.rt_watermark = 8'd100;
+    cfg.rt_timeout = 16'd50;
+    rt_level = 8'd120;
+    run_switch((cur_sp == SP0) ? 1 : 0, 1'b0, 1'b0);
+    check(!wm_timeout, "watermark met but timeout reported");
+    #1;
+    rt_level = 8'd10;
+    run_switch((cur_sp == SP0) ? 1 : 0, 1'b1, 1'b0);
+    check(wm_timeout, "watermark wait timeout not reported");
+    #1;
+    rt_idle = 1'b1;
+    run_switch((cur_sp == SP0) ? 1 : 0, 1'b0, 1'b0);
+    check(!wm_timeout, "idle real-time port did not end the wait");
+    #1;
+    rt_present = 1'b0;
+    rt_idle = 1'b0;
+
+    $display("%0t: test_power_down", $time);
+    test_power_down();
+    $display("%0t: test_self_refresh_command", $time);
+    test_self_refresh_command();
+    $display("%0t: test_self_refresh_idle", $time);
+    test_self_refresh_idle();
+
+    // Controller reset in mid-switch, then initialization again. The PHY is
+    // slow to drop its acknowledge, so initialization must wait for it.
+    phy_delay_max = 200;
+    phy_delay_min = 150;
+    send_cmd(SW_SWITCH, (cur_sp == SP0) ? 2 : 0);
+    `WAIT_FOR("clock request", clk_req === 1'b1)
+    wait_cycles(2);
+    #1;
+    cresetn = 1'b0;
+    cfg.init_en = 1'b0;
+    traffic = 1'b0;
+    #20_000;
+    cresetn = 1'b1;
+    wait (rst_n);
+    tables_randomize();
+    run_init($urandom_range(2));
+    phy_delay_max = 8;
+    phy_delay_min = 1;
+    for (int unsigned i = 0; i < 6; i++) begin
+      do target = $urandom_range(2); while (target == cur_sp);
+      run_switch(target, $urandom_range(1), 1'b0);
+    end
+
+    $display("tb_fy_fsw: %0d switches, overhead max %0d mean %0d cycles (limit %0d)", switch_count,
+             overhead_max, overhead_sum / switch_count, OverheadLimit);
+    $display("tb_fy_fsw: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(64'd2_000_000_000);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,764 @@
+// Unit testbench for the register file and its clock crossings.
+`timescale 1ps / 1ps
+
+module tb_fy_regs;
+  import fy_pkg::*;
+
+  // PARAMETERS
+  localparam int unsigned NumPorts = `TB_NUM_PORTS;
+  localparam int unsigned RandomAccesses = 3000;
+  localparam int unsigned CopyTimeout = 2000;  // pclk cycles for a copy to reach cclk
+
+  // CLOCKS
+  logic        pclk = 1'b0;
+  logic        cclk = 1'b0;
+  int unsigned pclk_half = 5000;
+  int unsigned cclk_half = 1562;
+  bit          cclk_run = 1'b1;
+
+  always begin
+    #(pclk_half);
+    pclk = ~pclk;
+  end
+
+  always begin
+    #(cclk_half);
+    if (cclk_run) cclk = ~cclk;
+  end
+
+  // RESETS
+  // Both resets fall at 1 ps so that every flop sees an asserting edge.
+  logic presetn = 1'b1;
+  logic cresetn = 1'b1;
+
+  initial begin
+    #1;
+    presetn = 1'b0;
+    cresetn = 1'b0;
+  end
+  logic prst_n;
+  logic crst_n;
+
+  fy_reset_sync u_prst_sync (
+      .clk_i (pclk),
+      .rst_ni(presetn),
+      .rst_no(prst_n)
+  );
+
+  fy_reset_sync u_crst_sync (
+      .clk_i (cclk),
+      .rst_ni(cresetn),
+      .rst_no(crst_n)
+  );
+
+  // DUT
+  logic                        psel = 1'b0;
+  logic                        penable = 1'b0;
+  logic                        pwrite = 1'b0;
+  logic         [        11:0] paddr = '0;
+  logic         [        31:0] pwdata = '0;
+  logic         [         3:0] pstrb = '0;
+  logic         [        31:0] prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        irq;
+  logic                        wake;
+  ctrl_cfg_t                   cfg;
+  port_cfg_t    [NumPorts-1:0] port_cfg;
+  logic                        sw_cmd_valid;
+  sw_cmd_t                     sw_cmd;
+  logic                        table_req = 1'b0;
+  logic         [    SP_W-1:0] table_sp = '0;
+  logic                        table_valid;
+  timing_t                     table_timing;
+  mrw_table_t                  table_mrw;
+  ctrl_status_t                status = '0;
+  ctrl_event_t                 event_pulse = '0;
+
+  fy_regs #(
+      .NUM_PORTS (NumPorts),
+      .APB_ADDR_W(12)
+  ) u_dut (
+      .pclk_i        (pclk),
+      .prst_ni       (prst_n),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (3'b000),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .irq_o         (irq),
+      .wake_o        (wake),
+      .cclk_i        (cclk),
+      .crst_ni       (crst_n),
+      .cfg_o         (cfg),
+      .port_cfg_o    (port_cfg),
+      .sw_cmd_valid_o(sw_cmd_valid),
+      .sw_cmd_o      (sw_cmd),
+      .table_req_i   (table_req),
+      .table_sp_i    (table_sp),
+      .table_valid_o (table_valid),
+      .table_timing_o(table_timing),
+      .table_mrw_o   (table_mrw),
+      .status_i      (status),
+      .event_i       (event_pulse)
+  );
+
+  // CHECK COUNTS
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endfunction
+
+  // REGISTER MODEL
+  // Written from the register table of the specification.
+  logic [31:0] model[int unsigned];
+
+  function automatic bit is_port_word(input int unsigned addr, output int unsigned port,
+                                      output int unsigned offset);
+    port   = (addr - 32'h100) >> 7;
+    offset = addr & 32'h7F;
+    return (addr >= 32'h100) && (addr < 32'h300) && ((offset <= 32'h10) || (offset >= 32'h40));
+  endfunction
+
+  function automatic bit is_timing_word(input int unsigned addr, output int unsigned sp,
+                                        output int unsigned index);
+    sp    = (addr - 32'h400) >> 7;
+    index = (addr & 32'h7F) >> 2;
+    return (addr >= 32'h400) && (addr < 32'h580) && (index <= 20);
+  endfunction
+
+  function automatic bit is_mrw_word(input int unsigned addr, output int unsigned sp,
+                                     output int unsigned index);
+    sp    = (addr - 32'h600) >> 6;
+    index = (addr & 32'h3F) >> 2;
+    return (addr >= 32'h600) && (addr < 32'h6C0) && (index < 8);
+  endfunction
+
+  function automatic bit mapped(input int unsigned addr);
+    int unsigned a;
+    int unsigned b;
+    return (addr <= 32'h038) || is_port_word(
+        addr, a, b
+    ) || is_timing_word(
+        addr, a, b
+    ) || is_mrw_word(
+        addr, a, b
+    );
+  endfunction
+
+  function automatic logic [31:0] rw_mask(input int unsigned addr);
+    int unsigned a;
+    int unsigned b;
+    case (addr)
+      32'h000: return 32'h0000_033F;
+      32'h010: return 32'h0000_000F;
+      32'h014: return 32'h0000_3F3F;
+      32'h018: return 32'hFFFF_00FF;
+      32'h01C: return 32'h0000_3FFF;
+      32'h020: return 32'h0000_001F;
+      32'h024: return 32'h00FF_FFFF;
+      32'h028: return 32'h0000_FFFF;
+      32'h02C: return 32'h0000_FFFF;
+      32'h030: return 32'h00FF_FFFF;
+      32'h034: return 32'hFFFF_00FF;
+      default: ;
+    endcase
+    if (is_port_word(addr, a, b)) begin
+      if (a >= NumPorts) return '0;
+      case (b)
+        32'h00, 32'h04, 32'h0C: return 32'h0000_FFFF;
+        32'h08: return 32'h0000_3FFF;
+        32'h10: return 32'h0000_00FF;
+        default: return (b[2]) ? 32'h000F_FFFF : 32'h700F_FFFF;
+      endcase
+    end
+    if (is_timing_word(addr, a, b)) return (b == 20) ? 32'h0000_0FFF : 32'h0000_00FF;
+    if (is_mrw_word(addr, a, b)) return 32'hC0FF_FFFF;
+    return '0;
+  endfunction
+
+  localparam int unsigned TimingReset[3][21] = '{
+      '{6, 6, 14, 3, 14, 2, 7, 1, 2, 8, 4, 29, 68, 29, 4, 5, 3, 3, 70, 5, 78},
+      '{3, 3, 7, 2, 7, 1, 4, 1, 1, 4, 3, 15, 34, 15, 2, 3, 2, 2, 35, 3, 39},
+      '{2, 2, 4, 1, 4, 1, 2, 1, 1, 2, 2, 8, 17, 8, 1, 2, 1, 1, 18, 2, 19}
+  };
+
+  function automatic logic [31:0] reset_value(input int unsigned addr);
+    int unsigned a;
+    int unsigned b;
+    case (addr)
+      32'h000: return 32'h0000_0010;
+      32'h014: return 32'h0000_0820;
+      32'h018: return 32'h0400_0004;
+      32'h024: return 32'h0001_0000;
+      32'h028: return 32'h0000_0010;
+      32'h034: return 32'h1000_0000;
+      default: ;
+    endcase
+    if (is_port_word(addr, a, b)) begin
+      if (a >= NumPorts) return '0;
+      case (b)
+        32'h00:  return 32'h0000_0100;
+        32'h04:  return 32'h0000_0040;
+        32'h08:  return 32'h0000_1001;
+        32'h0C:  return 32'h0000_0100;
+        32'h40:  return 32'h7000_0000;
+        32'h44:  return 32'h000F_FFFF;
+        default: return '0;
+      endcase
+    end
+    if (is_timing_word(addr, a, b)) return TimingReset[a][b];
+    return '0;
+  endfunction
+
+  function automatic void model_reset();
+    model.delete();
+    for (int unsigned addr = 0; addr < 32'h1000; addr += 4) begin
+      if (mapped(addr) && (rw_mask(addr) != 0)) model[addr] = reset_value(addr);
+    end
+    model[32'h00C] = '0;  // INT_STATUS
+  endfunction
+
+  function automatic logic [31:0] model_read(input int unsigned addr);
+    logic [31:0] value;
+    case (addr)
+      32'h004: begin
+        value = '0;
+        value[1:0] = status.cur_sp;
+        value[2] = status.init_done;
+        value[3] = status.switch_busy;
+        value[4] = status.self_refresh;
+        value[6:5] = status.power_down;
+        value[7] = status.wm_timeout;
+        value[8] = status.err_at_floor;
+        return value;
+      end
+      32'h008: return '0;
+      32'h038: return {status.err_count_ch1, status.err_count_ch0};
+      default: return model.exists(addr) ? model[addr] : '0;
+    endcase
+  endfunction
+
+  // Expected cclk view, decoded from the model words
+  function automatic ctrl_cfg_t model_cfg();
+    ctrl_cfg_t c;
+    c.admit_en = model[32'h000][0];
+    c.hash_en = model[32'h000][1];
+    c.drain_mode = model[32'h000][2];
+    c.auto_step_down = model[32'h000][3];
+    c.refresh_en = model[32'h000][4];
+    c.init_en = model[32'h000][5];
+    c.boot_sp = model[32'h000][9:8];
+    c.wr_high = model[32'h014][5:0];
+    c.wr_low = model[32'h014][13:8];
+    c.urgent_thresh = model[32'h018][7:0];
+    c.queue_wait_bound = model[32'h018][31:16];
+    c.idle_close = model[32'h01C][7:0];
+    c.rt_reserve = model[32'h01C][13:8];
+    c.ref_settle = model[32'h020][4:0];
+    c.err_window = model[32'h024][23:0];
+    c.err_thresh = model[32'h028][15:0];
+    c.pd_idle = model[32'h02C][15:0];
+    c.sr_idle = model[32'h030][23:0];
+    c.rt_watermark = model[32'h034][7:0];
+    c.rt_timeout = model[32'h034][31:16];
+    return c;
+  endfunction
+
+  function automatic port_cfg_t model_port(input int unsigned p);
+    port_cfg_t   c;
+    int unsigned base;
+    base = 32'h100 + 32'h80 * p;
+    c.rate = model[base][15:0];
+    c.burst = model[base+4][15:0];
+    c.weight = model[base+8][7:0];
+    c.hit_cap = model[base+8][13:8];
+    c.starve_bound = model[base+12][15:0];
+    c.deadline = model[base+16][7:0];
+    for (int unsigned n = 0; n < NUM_REGIONS; n++) begin
+      c.region[n].base = model[base+32'h40+8*n][19:0];
+      c.region[n].enable = model[base+32'h40+8*n][28];
+      c.region[n].read_ok = model[base+32'h40+8*n][29];
+      c.region[n].write_ok = model[base+32'h40+8*n][30];
+      c.region[n].limit = model[base+32'h44+8*n][19:0];
+    end
+    return c;
+  endfunction
+
+  function automatic timing_t model_timing(input int unsigned sp);
+    logic [20*8+12-1:0] flat;
+    for (int unsigned i = 0; i < 20; i++) begin
+      flat[20*8+12-1-8*i-:8] = model[32'h400+32'h80*sp+4*i][7:0];
+    end
+    flat[11:0] = model[32'h400+32'h80*sp+80][11:0];
+    return timing_t'(flat);
+  endfunction
+
+  function automatic mrw_table_t model_mrw(input int unsigned sp);
+    mrw_table_t t;
+    logic [31:0] w;
+    for (int unsigned n = 0; n < 8; n++) begin
+      w = model[32'h600+32'h40*sp+4*n];
+      t[n].valid = w[31];
+      t[n].after = w[30];
+      t[n].addr = w[7:0];
+      t[n].data = w[15:8];
+      t[n].delay = w[23:16];
+    end
+    return t;
+  endfunction
+
+  // Every cclk copy must equal one pclk state that existed, so no torn word.
+  ctrl_cfg_t ctrl_history[$];
+  port_cfg_t port_history[NumPorts][$];
+
+  function automatic void history_add();
+    ctrl_history.push_back(model_cfg());
+    for (int unsigned p = 0; p < NumPorts; p++) port_history[p].push_back(model_port(p));
+  endfunction
+
+  // Old states stay listed, because a copy sent before an APB reset may still land.
+  function automatic void history_reset();
+    model_reset();
+    history_add();
+  endfunction
+
+  // APB AGENT
+  // Signals change 1 ps after a rising edge, away from the sampling edge.
+  task automatic apb_access(input bit is_write, input int unsigned addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = is_write;
+    paddr   = addr[11:0];
+    pwdata  = data;
+    pstrb   = is_write ? strb : 4'h0;
+    @(posedge pclk);
+    #1;
+    penable = 1'b1;
+    @(negedge pclk);
+    check(pready === 1'b1, "PREADY low in the access phase");
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge pclk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Write with the model update and the PSLVERR rule the model predicts.
+  task automatic apb_write(input int unsigned addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    logic [31:0] mask;
+    bit          err;
+    apb_access(1'b1, addr, data, strb, rdata, err);
+    check(err == (expect_err || !mapped(addr)), $sformatf(
+          "write 0x%03x PSLVERR %0d, expected %0d", addr, err, expect_err || !mapped(addr)));
+    if (!err && mapped(addr)) begin
+      mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      if (addr == 32'h00C) begin
+        model[addr] = model[addr] & ~(data & mask);
+      end else if (model.exists(addr)) begin
+        model[addr] = (model[addr] & ~(mask & rw_mask(addr))) | (data & mask & rw_mask(addr));
+        history_add();
+      end
+    end
+  endtask
+
+  task automatic apb_read(input int unsigned addr, output logic [31:0] data, output bit err);
+    apb_access(1'b0, addr, '0, '0, data, err);
+  endtask
+
+  task automatic apb_check(input int unsigned addr);
+    logic [31:0] data;
+    bit          err;
+    apb_read(addr, data, err);
+    check(err == !mapped(addr), $sformatf("read 0x%03x PSLVERR %0d", addr, err));
+    if (addr == 32'h004) data[9] = 1'b0;  // CMD_PENDING is checked on its own
+    check(data == model_read(addr), $sformatf(
+          "read 0x%03x = 0x%08x, expected 0x%08x", addr, data, model_read(addr)));
+  endtask
+
+  // CCLK MONITORS
+  ctrl_cfg_t   cfg_seen;
+  port_cfg_t   port_seen        [NumPorts];
+  sw_cmd_t     cmd_seen         [       $];
+  int unsigned cancel_count = 0;
+  int unsigned cfg_changes = 0;
+
+  always @(posedge cclk) begin
+    if (crst_n) begin
+      if (cfg != cfg_seen) begin
+        cfg_changes++;
+        check(cfg inside {ctrl_history}, "cclk control copy is not a whole pclk state");
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (port_cfg[p] != port_seen[p]) begin
+          check(port_cfg[p] inside {port_history[p]}, $sformatf(
+                "cclk copy of port %0d is not a whole pclk state", p));
+        end
+      end
+      if (sw_cmd_valid) begin
+        if (sw_cmd.op == SW_NONE) cancel_count++;
+        else cmd_seen.push_back(sw_cmd);
+      end
+    end else begin
+      check(cfg == fy_regs_pkg::CTRL_CFG_RESET, "control copy not at reset value in cclk reset");
+    end
+    cfg_seen = cfg;
+    for (int unsigned p = 0; p < NumPorts; p++) port_seen[p] = port_cfg[p];
+  end
+
+  // Bench side of the table request
+  task automatic table_copy(input int unsigned sp, input bit release_after,
+                            input bit at_edge = 1'b0);
+    int unsigned waited = 0;
+    if (!at_edge) @(posedge cclk);
+    #1;
+    table_sp  = SP_W'(sp);
+    table_req = 1'b1;
+    do begin
+      @(posedge cclk);
+      waited++;
+    end while (!table_valid && waited < CopyTimeout * 8);
+    check(table_valid, $sformatf("no table copy for SP%0d", sp));
+    check(table_timing == model_timing(sp), $sformatf("timing table of SP%0d differs", sp));
+    check(table_mrw == model_mrw(sp), $sformatf("MRW table of SP%0d differs", sp));
+    if (release_after) begin
+      #1;
+      table_req = 1'b0;
+    end
+  endtask
+
+  task automatic pclk_wait(input int unsigned cycles);
+    repeat (cycles) @(posedge pclk);
+  endtask
+
+  task automatic wait_copied();
+    int unsigned waited = 0;
+    pclk_wait(3);
+    while (wake && waited < CopyTimeout) begin
+      @(posedge pclk);
+      waited++;
+    end
+    check(!wake, "wake_o stays high, a transfer never completes");
+    repeat (4) @(posedge cclk);
+  endtask
+
+  task automatic check_cclk_view();
+    check(cfg == model_cfg(), "cclk control copy differs from the registers");
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      check(port_cfg[p] == model_port(p), $sformatf("cclk copy of port %0d differs", p));
+    end
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    for (int unsigned addr = 0; addr < 32'h1000; addr += 4) begin
+      if (mapped(addr)) apb_check(addr);
+    end
+    wait_copied();
+    check_cclk_view();
+  endtask
+
+  task automatic test_unmapped();
+    int unsigned list[] = '{
+        32'h03C,
+        32'h0FC,
+        32'h114,
+        32'h13C,
+        32'h194,
+        32'h454,
+        32'h4FC,
+        32'h580,
+        32'h5FC,
+        32'h620,
+        32'h6C0,
+        32'h700,
+        32'hFFC
+    };
+    logic [31:0] data;
+    bit err;
+    foreach (list[i]) begin
+      apb_read(list[i], data, err);
+      check(err && data == 0, $sformatf(
+            "unmapped read 0x%03x: err %0d data 0x%08x", list[i], err, data));
+      apb_write(list[i], 32'hFFFF_FFFF);
+    end
+    // A port the variant does not have reads zero without an error.
+    if (NumPorts < MAX_PORTS) begin
+      apb_write(32'h100 + 32'h80 * (MAX_PORTS - 1), 32'h1234);
+      apb_check(32'h100 + 32'h80 * (MAX_PORTS - 1));
+    end
+  endtask
+
+  task automatic test_random_access();
+    int unsigned addr;
+    for (int unsigned i = 0; i < RandomAccesses; i++) begin
+      do addr = $urandom_range(32'h6FF, 0) & ~32'h3; while (addr inside {32'h008, 32'h00C});
+      if ($urandom_range(1)) begin
+        apb_write(addr, $urandom(), 4'($urandom_range(15)));
+      end else begin
+        apb_check(addr);
+      end
+    end
+    wait_copied();
+    check_cclk_view();
+  endtask
+
+  // Short bursts to one group, so that writes land in every cycle of a transfer
+  task automatic test_write_bursts();
+    int unsigned group_addr[] = '{32'h014, 32'h018, 32'h01C, 32'h024, 32'h02C, 32'h034};
+    for (int unsigned i = 0; i < 150; i++) begin
+      repeat ($urandom_range(
+          4, 1
+      )) begin
+        apb_write(group_addr[$urandom_range(group_addr.size()-1)], $urandom());
+        pclk_wait($urandom_range(2));
+      end
+      if ($urandom_range(1)) apb_write(32'h100 + 32'h80 * $urandom_range(NumPorts - 1), $urandom());
+      wait_copied();
+      check_cclk_view();
+    end
+  endtask
+
+  task automatic test_command();
+    logic [31:0] data;
+    bit          err;
+    cmd_seen.delete();
+    // cclk is stopped so that the command stays pending
+    cclk_run = 1'b0;
+    apb_write(32'h008, 32'h0000_0021);  // switch to SP2
+    apb_read(32'h004, data, err);
+    check(data[9], "CMD_PENDING not set after a command");
+    apb_write(32'h008, 32'h0000_0011, 4'hF, 1'b1);
+    check(wake, "wake_o low with a command pending");
+    cclk_run = 1'b1;
+    wait_copied();
+    apb_read(32'h004, data, err);
+    check(!data[9], "CMD_PENDING still set after the command was taken");
+    check(cmd_seen.size() == 1, $sformatf("%0d commands seen, expected 1", cmd_seen.size()));
+    if (cmd_seen.size() == 1) begin
+      check(cmd_seen[0].op == SW_SWITCH && cmd_seen[0].sp == 2, "command word differs");
+    end
+    apb_write(32'h008, 32'h0000_0000);
+    apb_write(32'h008, 32'h0000_0003, 4'h2);
+    wait_copied();
+    check(cmd_seen.size() == 1, "a command with OP zero or no byte 0 strobe was sent");
+    apb_write(32'h008, 32'h0000_0002);
+    wait_copied();
+    check(cmd_seen.size() == 2 && cmd_seen[1].op == SW_SR_ENTER, "self-refresh entry not sent");
+  endtask
+
+  task automatic test_tables();
+    int unsigned addr;
+    // Random contents first
+    for (int unsigned sp = 0; sp < NUM_SP; sp++) begin
+      for (int unsigned i = 0; i <= 20; i++) apb_write(32'h400 + 32'h80 * sp + 4 * i, $urandom());
+      for (int unsigned n = 0; n < 8; n++) apb_write(32'h600 + 32'h40 * sp + 4 * n, $urandom());
+    end
+    for (int unsigned sp = 0; sp < NUM_SP; sp++) begin
+      table_copy(sp, 1'b0);
+      pclk_wait(4);
+      // The locked table refuses writes, the others take them
+      for (int unsigned other = 0; other < NUM_SP; other++) begin
+        addr = 32'h400 + 32'h80 * other + 4 * $urandom_range(20);
+        apb_write(addr, $urandom(), 4'hF, other == sp);
+        addr = 32'h600 + 32'h40 * other + 4 * $urandom_range(7);
+        apb_write(addr, $urandom(), 4'hF, other == sp);
+      end
+      @(posedge cclk);
+      #1;
+      table_req = 1'b0;
+      pclk_wait(30);
+      apb_write(32'h400 + 32'h80 * sp, $urandom());
+    end
+    // Active set point after INIT_DONE
+    status.init_done = 1'b1;
+    status.cur_sp = SP1;
+    pclk_wait(40);
+    apb_check(32'h004);
+    apb_write(32'h480, 32'h11, 4'hF, 1'b1);
+    apb_write(32'h640, 32'h11, 4'hF, 1'b1);
+    apb_write(32'h400, 32'h11);
+    status.init_done = 1'b0;
+    pclk_wait(40);
+    apb_write(32'h480, 32'h12);
+    // Back to back requests for one table
+    table_copy(2, 1'b1);
+    table_copy(2, 1'b1);
+    table_copy(0, 1'b1);
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] data;
+    bit          err;
+    apb_write(32'h010, 32'h0000_0005);
+    for (int unsigned b = 0; b < 4; b++) begin
+      @(posedge cclk);
+      #1;
+      event_pulse = ctrl_event_t'(4'b1 << (3 - b));  // struct order is MSB first
+      @(posedge cclk);
+      #1;
+      event_pulse = '0;
+      pclk_wait(20);
+      model[32'h00C][b] = 1'b1;
+      apb_check(32'h00C);
+      check(irq == |(model[32'h00C] & model[32'h010]), "irq_o differs from enabled status");
+    end
+    // Two events in consecutive cycles both arrive
+    apb_write(32'h00C, 32'hF);
+    @(posedge cclk);
+    #1;
+    event_pulse = '{switch_done: 1'b1, default: 1'b0};
+    @(posedge cclk);
+    #1;
+    event_pulse = '{init_done: 1'b1, default: 1'b0};
+    @(posedge cclk);
+    #1;
+    event_pulse = '0;
+    pclk_wait(30);
+    model[32'h00C] = 32'h5;
+    apb_check(32'h00C);
+    apb_write(32'h00C, 32'h1);
+    apb_check(32'h00C);
+    check(irq, "irq_o low with INIT_DONE enabled and set");
+    apb_write(32'h00C, 32'h4);
+    pclk_wait(2);
+    check(!irq, "irq_o high with no enabled status bit");
+  endtask
+
+  task automatic test_wake_with_stopped_clock();
+    cclk_run = 1'b0;
+    apb_write(32'h02C, 32'h55);
+    pclk_wait(20);
+    check(wake, "wake_o low while a change waits for a stopped cclk");
+    cclk_run = 1'b1;
+    wait_copied();
+    check_cclk_view();
+  endtask
+
+  task automatic test_apb_reset();
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        cancels;
+    // Traffic in flight: a held table lock, a command and changes on their way
+    apb_write(32'h000, 32'h0000_0025);
+    apb_write(32'h110, 32'h7);
+    table_copy(1, 1'b0);
+    apb_write(32'h008, 32'h0000_0001);
+    apb_write(32'h014, 32'h0000_1010);
+    cancels = cancel_count;
+    #($urandom_range(9000, 1000));
+    presetn = 1'b0;
+    history_reset();
+    #(3 * 2 * pclk_half + 1);
+    presetn = 1'b1;
+    // Access in the first cycle after the reset ends
+    @(posedge prst_n);
+    apb_write(32'h01C, 32'h0000_0203);
+    wait_copied();
+    check(cancel_count == cancels + 1, "no single withdrawal notice after the APB reset");
+    @(posedge cclk);
+    #1;
+    table_req = 1'b0;
+    pclk_wait(30);
+    for (int unsigned addr = 0; addr < 32'h700; addr += 4) begin
+      if (mapped(addr) && (addr != 32'h004)) apb_check(addr);
+    end
+    check_cclk_view();
+    table_copy(1, 1'b1);
+  endtask
+
+  task automatic test_controller_reset();
+    logic [31:0] data;
+    bit          err;
+    apb_write(32'h000, 32'h0000_0231);
+    apb_write(32'h184, 32'h99);
+    wait_copied();
+    fork
+      begin
+        for (int unsigned i = 0; i < 20; i++) apb_write(32'h020 + 4 * (i % 5), $urandom());
+      end
+      begin
+        #($urandom_range(30000, 5000));
+        cresetn = 1'b0;
+        #(4 * 2 * cclk_half + 1);
+        cresetn = 1'b1;
+        // Request in the first cycle after the reset ends
+        @(posedge crst_n);
+        table_copy(2, 1'b1, 1'b1);
+      end
+    join
+    wait_copied();
+    check_cclk_view();
+    apb_check(32'h000);
+    apb_check(32'h184);
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_fy_regs: ports %0d seed %0d", NumPorts, seed);
+    history_reset();
+    #(10001);
+    presetn = 1'b1;
+    cresetn = 1'b1;
+    wait (prst_n && crst_n);
+    pclk_wait(2);
+
+    $display("%0t: test_reset_values", $time);
+    test_reset_values();
+    $display("%0t: test_unmapped", $time);
+    test_unmapped();
+    $display("%0t: test_random_access", $time);
+    test_random_access();
+    $display("%0t: test_write_bursts", $time);
+    test_write_bursts();
+    $display("%0t: test_command", $time);
+    test_command();
+    $display("%0t: test_tables", $time);
+    test_tables();
+    $display("%0t: test_interrupts", $time);
+    test_interrupts();
+    $display("%0t: test_wake_with_stopped_clock", $time);
+    test_wake_with_stopped_clock();
+    cclk_half = 3125;  // SP1 rate for the reset tests
+    $display("%0t: test_apb_reset", $time);
+    test_apb_reset();
+    $display("%0t: test_controller_reset", $time);
+    test_controller_reset();
+    cclk_half = 6250;
+    $display("%0t: test_random_access", $time);
+    test_random_access();
+
+    $display("tb_fy_regs: %0d checks, %0d errors, %0d control copies seen", checks, errors,
+             cfg_changes);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(64'd40_000_000_000);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

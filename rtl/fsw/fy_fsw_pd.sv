@@ -1,0 +1,90 @@
+// Power-down entry and exit of one channel.
+module fy_fsw_pd
+  import fy_pkg::*;
+  import fy_fsw_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  enable_i,     // sequencer idle, power-down allowed
+    input  logic                  leave_i,      // sequencer needs the channel
+    input  logic                  idle_i,       // queue empty, no read in flight, ports idle
+    input  logic     [      15:0] pd_idle_i,    // cycles, zero never
+    input  logic     [REFI_W-1:0] refi_i,
+    output logic                  inj_valid_o,
+    output phy_cmd_t              inj_cmd_o,
+    input  logic                  inj_ready_i,
+    output logic                  down_o,       // device in power-down
+    output logic                  active_o      // no power-down command pending or in effect
+);
+
+  `include "fy_assert.svh"
+
+  pd_state_e              state_q;
+  pd_state_e              state_d;
+  logic      [      15:0] idle_count_q;
+  logic      [      15:0] idle_count_d;
+  logic      [REFI_W-1:0] down_count_q;
+  logic      [REFI_W-1:0] down_count_d;
+
+  // A refresh comes due once per tREFIpb, and the scheduler cannot issue it
+  // in power-down, so the channel leaves on that interval.
+  always_comb begin
+    state_d      = state_q;
+    idle_count_d = '0;
+    down_count_d = '0;
+    unique case (state_q)
+      PD_ACTIVE: begin
+        if (enable_i && !leave_i && idle_i && (pd_idle_i != '0)) begin
+          idle_count_d = idle_count_q + 1'b1;
+          if (idle_count_q >= pd_idle_i - 1'b1) begin
+            state_d = PD_ENTER;
+          end
+        end
+      end
+      PD_ENTER: begin
+        if (inj_ready_i) begin
+          state_d = PD_DOWN;
+        end
+      end
+      PD_DOWN: begin
+        down_count_d = down_count_q + 1'b1;
+        if (leave_i || !idle_i || (down_count_q >= refi_i)) begin
+          state_d = PD_EXIT;
+        end
+      end
+      PD_EXIT: begin
+        if (inj_ready_i) begin
+          state_d = PD_ACTIVE;
+        end
+      end
+      default: state_d = PD_ACTIVE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= PD_ACTIVE;
+      idle_count_q <= '0;
+      down_count_q <= '0;
+    end else begin
+      state_q      <= state_d;
+      idle_count_q <= idle_count_d;
+      down_count_q <= down_count_d;
+    end
+  end
+
+  always_comb begin
+    inj_cmd_o     = '0;
+    inj_cmd_o.cmd = (state_q == PD_EXIT) ? CMD_PDX : CMD_PDE;
+  end
+
+  assign inj_valid_o = (state_q == PD_ENTER) || (state_q == PD_EXIT);
+  assign down_o      = (state_q == PD_DOWN) || (state_q == PD_EXIT);
+  assign active_o    = (state_q == PD_ACTIVE);
+
+  // ASSERTIONS
+  `FY_ASSERT(a_enter_when_enabled, !enable_i && active_o |=> active_o, clk_i, rst_ni)
+  `FY_ASSERT(a_ready_with_valid, inj_ready_i |-> inj_valid_o, clk_i, rst_ni)
+  `FY_ASSERT(a_enter_to_down, state_q == PD_ENTER && inj_ready_i |=> down_o, clk_i, rst_ni)
+
+endmodule

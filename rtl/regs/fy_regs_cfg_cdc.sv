@@ -1,0 +1,92 @@
+// Whole-word copy of one configuration group from pclk into cclk, resent after every change.
+module fy_regs_cfg_cdc #(
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    // SOURCE
+    input  logic             src_clk_i,
+    input  logic             src_rst_ni,
+    input  logic             write_i,       // a register of the group was written
+    input  logic             resend_i,      // the destination was reset
+    input  logic [WIDTH-1:0] data_i,
+    output logic             busy_o,        // a change has not reached cclk yet
+    output logic             fresh_o,       // first copy after a source reset not yet delivered
+    // DESTINATION
+    input  logic             dst_clk_i,
+    input  logic             dst_rst_ni,
+    output logic [WIDTH-1:0] data_o,
+    output logic             fresh_valid_o  // first copy after a source reset arrives
+);
+
+  `include "fy_assert.svh"
+
+  // SOURCE SIDE
+  logic dirty_q;
+  logic inflight_q;
+  logic fresh_q;
+  logic src_ready;
+  logic accept;
+  logic complete;
+
+  assign accept   = dirty_q && src_ready;
+  assign complete = inflight_q && src_ready;
+
+  // Dirty stays set when a write lands in the accept cycle, because the
+  // captured word is the value from before that write. A word accepted in the
+  // cycle the fresh one completes is not fresh.
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      dirty_q    <= 1'b1;
+      inflight_q <= 1'b0;
+      fresh_q    <= 1'b1;
+    end else begin
+      dirty_q    <= write_i || resend_i || (dirty_q && !accept);
+      inflight_q <= accept || (inflight_q && !src_ready);
+      if (complete) begin
+        fresh_q <= 1'b0;
+      end
+    end
+  end
+
+  assign busy_o  = dirty_q || inflight_q;
+  assign fresh_o = fresh_q;
+
+  // CROSSING
+  logic           dst_valid;
+  logic [WIDTH:0] dst_word;
+
+  fy_cdc_handshake #(
+      .WIDTH(WIDTH + 1)
+  ) u_handshake (
+      .src_clk_i  (src_clk_i),
+      .src_rst_ni (src_rst_ni),
+      .src_valid_i(dirty_q),
+      .src_ready_o(src_ready),
+      .src_data_i ({fresh_q && !inflight_q, data_i}),
+      .dst_clk_i  (dst_clk_i),
+      .dst_rst_ni (dst_rst_ni),
+      .dst_valid_o(dst_valid),
+      .dst_data_o (dst_word)
+  );
+
+  // DESTINATION SIDE
+  // Reset values are shown until the first copy arrives after a cclk reset.
+  logic loaded_q;
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      loaded_q <= 1'b0;
+    end else if (dst_valid) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  assign data_o        = loaded_q ? dst_word[WIDTH-1:0] : RESET_VALUE;
+  assign fresh_valid_o = dst_valid && dst_word[WIDTH];
+
+  // ASSERTIONS
+  `FY_ASSERT(a_write_marks_dirty, write_i || resend_i |=> dirty_q, src_clk_i, src_rst_ni)
+  `FY_ASSERT(a_fresh_once, fresh_valid_o |=> !fresh_valid_o, dst_clk_i, dst_rst_ni)
+  `FY_ASSERT_KNOWN(a_data_known, data_o, dst_clk_i, dst_rst_ni)
+
+endmodule

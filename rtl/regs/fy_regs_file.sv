@@ -1,0 +1,391 @@
+// APB4 slave and register storage of the controller, in pclk.
+module fy_regs_file
+  import fy_pkg::*;
+  import fy_regs_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS  = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W = 12
+) (
+    input  logic                          pclk_i,
+    input  logic                          rst_ni,
+    // APB
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic         [APB_ADDR_W-1:0] paddr_i,
+    input  logic         [     REG_W-1:0] pwdata_i,
+    input  logic         [   REG_W/8-1:0] pstrb_i,
+    output logic         [     REG_W-1:0] prdata_o,
+    output logic                          pready_o,
+    output logic                          pslverr_o,
+    output logic                          irq_o,
+    // REGISTER CONTENTS
+    output ctrl_cfg_t                     cfg_o,
+    output port_cfg_t    [ NUM_PORTS-1:0] port_cfg_o,
+    output timing_t      [    NUM_SP-1:0] timing_o,
+    output mrw_table_t   [    NUM_SP-1:0] mrw_o,
+    output logic                          ctrl_write_o,
+    output logic         [ NUM_PORTS-1:0] port_write_o,
+    // COMMAND
+    output logic                          cmd_write_o,
+    output sw_cmd_t                       cmd_o,
+    input  logic                          cmd_pending_i,
+    // CONTROLLER VIEW
+    input  logic         [    NUM_SP-1:0] table_protect_i,
+    input  ctrl_status_t                  status_i,
+    input  ctrl_event_t                   event_i
+);
+
+  `include "fy_assert.svh"
+
+  if (APB_ADDR_W != 12) begin : g_addr_check
+    $error("fy_regs_file: the register map needs a 12-bit APB address");
+  end
+
+  // STORAGE
+  ctrl_cfg_t                    cfg_q;
+  ctrl_cfg_t                    cfg_d;
+  port_cfg_t  [  NUM_PORTS-1:0] port_q;
+  port_cfg_t  [  NUM_PORTS-1:0] port_d;
+  timing_t    [     NUM_SP-1:0] timing_q;
+  timing_t    [     NUM_SP-1:0] timing_d;
+  mrw_table_t [     NUM_SP-1:0] mrw_q;
+  mrw_table_t [     NUM_SP-1:0] mrw_d;
+  logic       [   INT_BITS-1:0] int_status_q;
+  logic       [   INT_BITS-1:0] int_status_d;
+  logic       [   INT_BITS-1:0] int_enable_q;
+  logic       [   INT_BITS-1:0] int_enable_d;
+  logic                         irq_q;
+
+  // DECODE
+  logic                         access;
+  logic                         write;
+  logic       [WORD_ADDR_W-1:0] word;
+  logic       [            4:0] block;  // paddr[11:7]
+  logic       [            5:0] half_block;  // paddr[11:6]
+  logic       [            4:0] block_word;  // paddr[6:2]
+  logic                         hit_ctrl;
+  logic                         hit_port;
+  logic                         hit_timing;
+  logic                         hit_mrw;
+  logic       [     PORT_W-1:0] port_index;
+  logic                         port_present;
+  logic       [       SP_W-1:0] timing_sp;
+  logic       [       SP_W-1:0] mrw_sp;
+  logic       [  MRW_IDX_W-1:0] mrw_index;
+  logic                         mapped;
+  logic                         table_refused;
+  logic                         cmd_refused;
+  logic       [      REG_W-1:0] read_word;
+  logic       [      REG_W-1:0] byte_mask;
+  logic       [      REG_W-1:0] merged;
+
+  // Byte lanes come from the strobes, so the low address bits are not decoded.
+  logic                         unused_byte_addr;
+  assign unused_byte_addr = ^paddr_i[1:0];
+
+  assign access = psel_i && penable_i;
+  assign write = access && pwrite_i;
+  assign word = paddr_i[11:2];
+  assign block = paddr_i[11:7];
+  assign half_block = paddr_i[11:6];
+  assign block_word = paddr_i[6:2];
+
+  assign hit_ctrl = (word <= WORD_ADDR_W'(W_ERR_COUNT));
+  assign hit_port = (block >= 5'(PORT_BLOCK_BASE)) && (block < 5'(PORT_BLOCK_BASE + MAX_PORTS))
+      && ((block_word <= 5'(PORT_DEADLINE)) || (block_word >= 5'(PORT_REGION_FIRST)));
+  assign hit_timing = (block >= 5'(TIMING_BLOCK_BASE)) && (block < 5'(TIMING_BLOCK_BASE + NUM_SP))
+      && (block_word < 5'(TIMING_REGS));
+  assign hit_mrw = (half_block >= 6'(MRW_BLOCK_BASE)) && (half_block < 6'(MRW_BLOCK_BASE + NUM_SP))
+      && !paddr_i[5];
+
+  assign port_index = PORT_W'(block - 5'(PORT_BLOCK_BASE));
+  assign port_present = (32'(port_index) < NUM_PORTS);
+  assign timing_sp = SP_W'(block - 5'(TIMING_BLOCK_BASE));
+  assign mrw_sp = SP_W'(half_block - 6'(MRW_BLOCK_BASE));
+  assign mrw_index = paddr_i[4:2];
+  assign mapped = hit_ctrl || hit_port || hit_timing || hit_mrw;
+
+  assign table_refused = (hit_timing && table_protect_i[timing_sp])
+      || (hit_mrw && table_protect_i[mrw_sp]);
+  assign cmd_refused = hit_ctrl && (word == WORD_ADDR_W'(W_CMD)) && cmd_pending_i;
+
+  always_comb begin
+    for (int unsigned b = 0; b < REG_W / 8; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  assign merged = (read_word & ~byte_mask) | (pwdata_i & byte_mask);
+
+  // READ MUX
+  always_comb begin
+    read_word = '0;
+    if (hit_ctrl) begin
+      unique case (word)
+        W_CTRL: begin
+          read_word[0]   = cfg_q.admit_en;
+          read_word[1]   = cfg_q.hash_en;
+          read_word[2]   = cfg_q.drain_mode;
+          read_word[3]   = cfg_q.auto_step_down;
+          read_word[4]   = cfg_q.refresh_en;
+          read_word[5]   = cfg_q.init_en;
+          read_word[9:8] = cfg_q.boot_sp;
+        end
+        W_STATUS: begin
+          read_word[1:0] = status_i.cur_sp;
+          read_word[2]   = status_i.init_done;
+          read_word[3]   = status_i.switch_busy;
+          read_word[4]   = status_i.self_refresh;
+          read_word[6:5] = status_i.power_down;
+          read_word[7]   = status_i.wm_timeout;
+          read_word[8]   = status_i.err_at_floor;
+          read_word[9]   = cmd_pending_i;
+        end
+        W_CMD: read_word = '0;
+        W_INT_STATUS: read_word[INT_BITS-1:0] = int_status_q;
+        W_INT_ENABLE: read_word[INT_BITS-1:0] = int_enable_q;
+        W_WATERMARK: begin
+          read_word[5:0]  = cfg_q.wr_high;
+          read_word[13:8] = cfg_q.wr_low;
+        end
+        W_URGENCY: begin
+          read_word[7:0]   = cfg_q.urgent_thresh;
+          read_word[31:16] = cfg_q.queue_wait_bound;
+        end
+        W_PAGE: begin
+          read_word[7:0]  = cfg_q.idle_close;
+          read_word[13:8] = cfg_q.rt_reserve;
+        end
+        W_REFCFG: read_word[4:0] = cfg_q.ref_settle;
+        W_ERR_WINDOW: read_word[23:0] = cfg_q.err_window;
+        W_ERR_THRESH: read_word[15:0] = cfg_q.err_thresh;
+        W_PD_IDLE: read_word[15:0] = cfg_q.pd_idle;
+        W_SR_IDLE: read_word[23:0] = cfg_q.sr_idle;
+        W_RT_PREFETCH: begin
+          read_word[7:0]   = cfg_q.rt_watermark;
+          read_word[31:16] = cfg_q.rt_timeout;
+        end
+        W_ERR_COUNT: begin
+          read_word[15:0]  = status_i.err_count_ch0;
+          read_word[31:16] = status_i.err_count_ch1;
+        end
+        default: read_word = '0;
+      endcase
+    end else if (hit_port && port_present) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_index == PORT_W'(p)) begin
+          if (block_word >= 5'(PORT_REGION_FIRST)) begin
+            for (int unsigned n = 0; n < NUM_REGIONS; n++) begin
+              if (block_word[3:1] == 3'(n)) begin
+                if (block_word[0]) begin
+                  read_word[REGION_PAGE_W-1:0] = port_q[p].region[n].limit;
+                end else begin
+                  read_word[REGION_PAGE_W-1:0] = port_q[p].region[n].base;
+                  read_word[28] = port_q[p].region[n].enable;
+                  read_word[29] = port_q[p].region[n].read_ok;
+                  read_word[30] = port_q[p].region[n].write_ok;
+                end
+              end
+            end
+          end else begin
+            case (block_word)
+              5'(PORT_QOS_RATE): read_word[15:0] = port_q[p].rate;
+              5'(PORT_QOS_BURST): read_word[15:0] = port_q[p].burst;
+              5'(PORT_QOS_WEIGHT): begin
+                read_word[7:0]  = port_q[p].weight;
+                read_word[13:8] = port_q[p].hit_cap;
+              end
+              5'(PORT_STARVE_BOUND): read_word[15:0] = port_q[p].starve_bound;
+              5'(PORT_DEADLINE): read_word[7:0] = port_q[p].deadline;
+              default: read_word = '0;
+            endcase
+          end
+        end
+      end
+    end else if (hit_timing) begin
+      for (int unsigned s = 0; s < NUM_SP; s++) begin
+        if (timing_sp == SP_W'(s)) begin
+          read_word[REFI_W-1:0] = timing_read(timing_q[s], block_word);
+        end
+      end
+    end else if (hit_mrw) begin
+      for (int unsigned s = 0; s < NUM_SP; s++) begin
+        if (mrw_sp == SP_W'(s)) begin
+          read_word[7:0]   = mrw_q[s][mrw_index].addr;
+          read_word[15:8]  = mrw_q[s][mrw_index].data;
+          read_word[23:16] = mrw_q[s][mrw_index].delay;
+          read_word[30]    = mrw_q[s][mrw_index].after;
+          read_word[31]    = mrw_q[s][mrw_index].valid;
+        end
+      end
+    end
+  end
+
+  // WRITES
+  logic write_ok;
+
+  assign write_ok = write && mapped && !table_refused && !cmd_refused;
+
+  always_comb begin
+    cfg_d        = cfg_q;
+    port_d       = port_q;
+    timing_d     = timing_q;
+    mrw_d        = mrw_q;
+    int_enable_d = int_enable_q;
+    int_status_d = int_status_q;
+    ctrl_write_o = 1'b0;
+    port_write_o = '0;
+    cmd_write_o  = 1'b0;
+    cmd_o        = '{op: sw_op_e'(merged[1:0]), sp: merged[5:4]};
+
+    if (write_ok && hit_ctrl) begin
+      unique case (word)
+        W_CTRL: begin
+          cfg_d.admit_en       = merged[0];
+          cfg_d.hash_en        = merged[1];
+          cfg_d.drain_mode     = merged[2];
+          cfg_d.auto_step_down = merged[3];
+          cfg_d.refresh_en     = merged[4];
+          cfg_d.init_en        = merged[5];
+          cfg_d.boot_sp        = merged[9:8];
+        end
+        // A command word with OP zero carries no command, so it is dropped here.
+        W_CMD: cmd_write_o = pstrb_i[0] && (merged[1:0] != SW_NONE);
+        W_INT_ENABLE: int_enable_d = merged[INT_BITS-1:0];
+        W_WATERMARK: begin
+          cfg_d.wr_high = merged[5:0];
+          cfg_d.wr_low  = merged[13:8];
+        end
+        W_URGENCY: begin
+          cfg_d.urgent_thresh    = merged[7:0];
+          cfg_d.queue_wait_bound = merged[31:16];
+        end
+        W_PAGE: begin
+          cfg_d.idle_close = merged[7:0];
+          cfg_d.rt_reserve = merged[13:8];
+        end
+        W_REFCFG: cfg_d.ref_settle = merged[4:0];
+        W_ERR_WINDOW: cfg_d.err_window = merged[23:0];
+        W_ERR_THRESH: cfg_d.err_thresh = merged[15:0];
+        W_PD_IDLE: cfg_d.pd_idle = merged[15:0];
+        W_SR_IDLE: cfg_d.sr_idle = merged[23:0];
+        W_RT_PREFETCH: begin
+          cfg_d.rt_watermark = merged[7:0];
+          cfg_d.rt_timeout   = merged[31:16];
+        end
+        default: ;
+      endcase
+      ctrl_write_o = (word != WORD_ADDR_W'(W_STATUS)) && (word != WORD_ADDR_W'(W_CMD))
+          && (word != WORD_ADDR_W'(W_INT_STATUS)) && (word != WORD_ADDR_W'(W_INT_ENABLE))
+          && (word != WORD_ADDR_W'(W_ERR_COUNT));
+    end
+
+    if (write_ok && hit_port && port_present) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (port_index == PORT_W'(p)) begin
+          port_write_o[p] = 1'b1;
+          if (block_word >= 5'(PORT_REGION_FIRST)) begin
+            for (int unsigned n = 0; n < NUM_REGIONS; n++) begin
+              if (block_word[3:1] == 3'(n)) begin
+                if (block_word[0]) begin
+                  port_d[p].region[n].limit = merged[REGION_PAGE_W-1:0];
+                end else begin
+                  port_d[p].region[n].base     = merged[REGION_PAGE_W-1:0];
+                  port_d[p].region[n].enable   = merged[28];
+                  port_d[p].region[n].read_ok  = merged[29];
+                  port_d[p].region[n].write_ok = merged[30];
+                end
+              end
+            end
+          end else begin
+            case (block_word)
+              5'(PORT_QOS_RATE): port_d[p].rate = merged[15:0];
+              5'(PORT_QOS_BURST): port_d[p].burst = merged[15:0];
+              5'(PORT_QOS_WEIGHT): begin
+                port_d[p].weight  = merged[7:0];
+                port_d[p].hit_cap = merged[13:8];
+              end
+              5'(PORT_STARVE_BOUND): port_d[p].starve_bound = merged[15:0];
+              5'(PORT_DEADLINE): port_d[p].deadline = merged[7:0];
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+
+    if (write_ok && hit_timing) begin
+      for (int unsigned s = 0; s < NUM_SP; s++) begin
+        if (timing_sp == SP_W'(s)) begin
+          timing_d[s] = timing_write(timing_q[s], block_word, merged[REFI_W-1:0]);
+        end
+      end
+    end
+
+    if (write_ok && hit_mrw) begin
+      for (int unsigned s = 0; s < NUM_SP; s++) begin
+        if (mrw_sp == SP_W'(s)) begin
+          mrw_d[s][mrw_index] = '{
+              valid: merged[31],
+              after: merged[30],
+              addr: merged[7:0],
+              data: merged[15:8],
+              delay: merged[23:16]
+          };
+        end
+      end
+    end
+
+    // Interrupt status: a new event wins over a clear of the same bit.
+    if (write_ok && hit_ctrl && (word == WORD_ADDR_W'(W_INT_STATUS))) begin
+      int_status_d = int_status_q & ~(pwdata_i[INT_BITS-1:0] & byte_mask[INT_BITS-1:0]);
+    end
+    int_status_d = int_status_d | {event_i.sw_cmd_refused, event_i.init_done,
+                                   event_i.step_down, event_i.switch_done};
+  end
+
+  always_ff @(posedge pclk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q        <= CTRL_CFG_RESET;
+      port_q       <= {NUM_PORTS{PORT_CFG_RESET}};
+      timing_q     <= TIMING_RESET;
+      mrw_q        <= '0;
+      int_status_q <= '0;
+      int_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      cfg_q        <= cfg_d;
+      port_q       <= port_d;
+      timing_q     <= timing_d;
+      mrw_q        <= mrw_d;
+      int_status_q <= int_status_d;
+      int_enable_q <= int_enable_d;
+      irq_q        <= |(int_status_d & int_enable_d);
+    end
+  end
+
+  // OUTPUTS
+  assign prdata_o   = (access && !pwrite_i) ? read_word : '0;
+  assign pready_o   = 1'b1;
+  assign pslverr_o  = access && (!mapped || (pwrite_i && (table_refused || cmd_refused)));
+  assign irq_o      = irq_q;
+  assign cfg_o      = cfg_q;
+  assign port_cfg_o = port_q;
+  assign timing_o   = timing_q;
+  assign mrw_o      = mrw_q;
+
+  // ASSERTIONS
+  `FY_ASSERT_KNOWN(a_pslverr_known, pslverr_o, pclk_i, rst_ni)
+  `FY_ASSERT_KNOWN(a_irq_known, irq_o, pclk_i, rst_ni)
+  `FY_ASSERT(a_refused_write_ignored, write && pslverr_o |=> $stable(timing_q) && $stable(mrw_q),
+             pclk_i, rst_ni)
+
+  for (genvar s = 0; s < NUM_SP; s++) begin : g_protect_check
+    `FY_ASSERT(a_protected_timing_stable, $past(table_protect_i[s]) |-> $stable(timing_q[s]),
+               pclk_i, rst_ni)
+    `FY_ASSERT(a_protected_mrw_stable, $past(table_protect_i[s]) |-> $stable(mrw_q[s]), pclk_i,
+               rst_ni)
+  end
+
+endmodule
