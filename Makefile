@@ -23,7 +23,11 @@ all: lint test elab
 
 # LINT
 # A variant whose top module is missing fails here.
-lint: $(addprefix lint-,$(VARIANTS))
+lint: $(addprefix lint-,$(VARIANTS)) lint-header
+
+# The register header must compile as C on its own.
+lint-header:
+	gcc -fsyntax-only -Wall -Werror -x c sw/fy_lpddrc_regs.h
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/fy_lpddrc_$*.f --top-module fy_lpddrc_$*

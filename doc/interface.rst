@@ -127,11 +127,6 @@ AWUSER, WUSER, BUSER, RUSER) are not present.
      - 6, 256, 2, 1
      -
 
-The real-time port accepts an AR only while the beats it has accepted and not
-yet returned, together with the new burst, stay within ``RT_LIMIT``. Its R
-channel returns at most one beat per cycle, so this bounds the time a new read
-waits behind reads already accepted.
-
 The P3RT real-time port has the AR and R signals only, named ``rt_ar*`` and
 ``rt_r*``, plus:
 
@@ -150,6 +145,11 @@ The P3RT real-time port has the AR and R signals only, named ``rt_ar*`` and
      - in
      - 8
      - buffer level of the real-time master, in ``rt_aclk_i``
+
+The real-time port accepts an AR only while the beats it has accepted and not
+yet returned, together with the new burst, stay within ``RT_LIMIT``. Its R
+channel returns at most one beat per cycle, so this bounds the time a new read
+waits behind reads already accepted.
 
 APB
 ~~~
@@ -698,6 +698,20 @@ initialization, or when it belongs to the active set point after
      - RW
      - [8:0] beats the real-time port may have accepted and not yet
        returned (160)
+   * - 0x040
+     - COUNTER_CTRL
+     - RW
+     - [0] SNAPSHOT, write 1 to copy every port's counters into its counter
+       registers, reads 0, [1] CLEAR, the snapshot also clears the counters
+       (0), [31] BUSY, RO, a snapshot has not yet arrived from every port
+   * - 0x044
+     - ERR_TOTAL0
+     - RO
+     - [31:0] read errors of channel 0 since controller reset
+   * - 0x048
+     - ERR_TOTAL1
+     - RO
+     - [31:0] read errors of channel 1 since controller reset
 
 Per port ``p`` (0 to 3) at ``0x100 + 0x80 * p``. The registers of a port that
 the variant does not have read as zero and ignore writes.
@@ -729,6 +743,26 @@ the variant does not have read as zero and ignore writes.
      - PORT_DEADLINE
      - RW
      - [7:0] units of 16 cycles, zero none (0)
+   * - +0x20, +0x24
+     - RD_BYTES_LO, HI
+     - RO
+     - bytes of R beats handshaken, 64 bits, at the last snapshot
+   * - +0x28, +0x2C
+     - WR_BYTES_LO, HI
+     - RO
+     - bytes of W beats handshaken, 64 bits, at the last snapshot
+   * - +0x30
+     - LAT_SUM
+     - RO
+     - [31:0] sum of read latencies in ``aclk`` cycles, saturating
+   * - +0x34
+     - LAT_MAX
+     - RO
+     - [15:0] largest read latency in ``aclk`` cycles
+   * - +0x38
+     - LAT_COUNT
+     - RO
+     - [31:0] reads counted
    * - +0x40 + 8n
      - REGION_BASE n
      - RW
@@ -738,6 +772,12 @@ the variant does not have read as zero and ignore writes.
      - REGION_LIMIT n
      - RW
      - [19:0] LIMIT page, inclusive (region 0: 0xFFFFF; others 0)
+
+The counters of a port run in its own ``aclk`` and are not reset by a
+controller or APB reset. A beat counts ``2^AxSIZE`` bytes. A read's latency
+runs from its AR handshake to the handshake of its last R beat. The counter
+registers hold the values of the last snapshot, which is taken for every port
+at once from the point of view of each port's clock.
 
 Timing tables at ``0x400 + 0x80 * sp`` for SP0 to SP2, one parameter per
 register in bits [7:0] (tREFIpb in [11:0]):

@@ -262,6 +262,21 @@ package fy_pkg;
     logic [SP_W-1:0] boot_sp;
   } ctrl_cfg_t;
 
+  // PORT COUNTERS AND PORT-CLOCK CONFIGURATION (aclk)
+  localparam int unsigned RT_LIMIT_W = 9;
+
+  typedef struct packed {
+    logic [63:0] rd_bytes;
+    logic [63:0] wr_bytes;
+    logic [31:0] lat_sum;
+    logic [15:0] lat_max;
+    logic [31:0] lat_count;
+  } port_stats_t;
+
+  typedef struct packed {
+    logic [RT_LIMIT_W-1:0] rt_limit;  // beats accepted and not yet returned
+  } port_acfg_t;
+
   // SOFTWARE COMMANDS TO THE SEQUENCER
   typedef enum logic [1:0] {
     SW_NONE     = 2'd0,
@@ -286,6 +301,8 @@ package fy_pkg;
     logic                    err_at_floor;   // step-down wanted at SP2
     logic [15:0]             err_count_ch0;  // errors in the current window
     logic [15:0]             err_count_ch1;
+    logic [31:0]             err_total_ch0;  // errors since controller reset
+    logic [31:0]             err_total_ch1;
   } ctrl_status_t;
 
   // EVENT PULSES (cclk, counted into interrupt status)
