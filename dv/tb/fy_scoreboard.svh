@@ -1,0 +1,328 @@
+// Checks every B and R of every port against the reference model.
+class fy_scoreboard;
+  fy_ref_model model;
+
+  // OUTSTANDING PER PORT
+  fy_axi_txn writes[MAX_PORTS][$];  // AW order, B pending
+  fy_axi_txn reads[MAX_PORTS][int][$];  // per ID, AR order
+  int reads_out[MAX_PORTS];
+  int writes_out[MAX_PORTS];
+  longint unsigned next_seq[MAX_PORTS];
+  fy_wr_rec records[longint unsigned][$];  // by transaction serial
+  logic [BURST_ADDR_W-1:0] record_blocks[longint unsigned][$];
+
+  // READ ERRORS FROM THE PHY
+  // Tests that inject a double read failure allow that many SLVERR beats
+  // outside every region fault.
+  int unsigned phy_slverr_allowed;
+  int unsigned phy_slverr_seen;
+
+  // COUNTS
+  longint unsigned n_r_beats;
+  longint unsigned n_b;
+  longint unsigned n_r_slverr;
+  longint unsigned n_b_slverr;
+  longint unsigned n_data_checked;
+  time last_progress;
+
+  function new(fy_ref_model model);
+    this.model = model;
+    foreach (reads_out[p]) begin
+      reads_out[p]  = 0;
+      writes_out[p] = 0;
+      next_seq[p]   = 0;
+    end
+    phy_slverr_allowed = 0;
+    phy_slverr_seen = 0;
+    n_r_beats = 0;
+    n_b = 0;
+    n_r_slverr = 0;
+    n_b_slverr = 0;
+    n_data_checked = 0;
+    last_progress = 0;
+  endfunction
+
+  function void error(int port, string message);
+    fy_tb_log::error($sformatf("sb p%0d", port), message);
+  endfunction
+
+  function time oldest_read();
+    time oldest;
+    oldest = $time;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      foreach (reads[port][id]) begin
+        if (reads[port][id].size() > 0 && reads[port][id][0].t_addr < oldest) begin
+          oldest = reads[port][id][0].t_addr;
+        end
+      end
+    end
+    return oldest;
+  endfunction
+
+  function int outstanding();
+    int total;
+    total = 0;
+    for (int port = 0; port < MAX_PORTS; port++) total += reads_out[port] + writes_out[port];
+    return total;
+  endfunction
+
+  // WRITE PATH
+  function void add_beat_record(fy_axi_txn txn, int beat, bit optional);
+    fy_wr_rec rec;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_STRB_W-1:0] strb;
+    if (txn.ctrl_reset_hit) return;
+    addr = txn.beat_addr(beat);
+    strb = txn.wstrb[beat] & fy_beat_lanes(addr, txn.size);
+    if (strb == '0) return;
+    rec = new();
+    rec.port = txn.port;
+    rec.seq = (txn.seq << 8) | longint'(beat);
+    rec.t_aw = txn.t_addr;
+    rec.b_done = 0;
+    rec.optional = optional;
+    rec.strb = strb;
+    rec.data = txn.wdata[beat];
+    records[txn.serial].push_back(rec);
+    record_blocks[txn.serial].push_back(addr[AXI_ADDR_W-1:BURST_OFFSET_W]);
+    model.add_write(rec, addr[AXI_ADDR_W-1:BURST_OFFSET_W], oldest_read());
+  endfunction
+
+  function void aw(int port, fy_axi_txn txn, time now);
+    txn.t_addr = now;
+    txn.addr_done = 1;
+    txn.seq = next_seq[port]++;
+    if (writes_out[port] >= int'(MAX_WRITES)) begin
+      error(port, $sformatf(
+            "AW accepted with %0d writes outstanding: %s", writes_out[port], txn.describe()));
+    end
+    writes_out[port]++;
+    writes[port].push_back(txn);
+    for (int beat = 0; beat < txn.w_sent; beat++) add_beat_record(txn, beat, 0);
+    last_progress = now;
+  endfunction
+
+  function void w(int port, fy_axi_txn txn, int beat, time now);
+    txn.t_beat.push_back(now);
+    txn.w_sent = beat + 1;
+    model.count_bytes(port, BURST_BYTES, now);
+    if (txn.addr_done) add_beat_record(txn, beat, 0);
+  endfunction
+
+  function void b(int port, logic [AXI_ID_W-1:0] id, logic [1:0] resp, time now);
+    fy_axi_txn txn;
+    fy_region_result_e result;
+    bit any_fail;
+    bit any_either;
+    n_b++;
+    last_progress = now;
+    if (writes[port].size() == 0) begin
+      error(port, $sformatf("B id=%0h without an outstanding write", id));
+      return;
+    end
+    txn = writes[port].pop_front();
+    writes_out[port]--;
+    txn.bresp  = resp;
+    txn.t_done = now;
+    txn.done   = 1;
+    if (id !== txn.id)
+      error(port, $sformatf("B id=%0h, expected %s (AW order)", id, txn.describe()));
+    if (txn.w_sent != txn.beats()) begin
+      error(port, $sformatf(
+            "B before the last W beat (%0d of %0d): %s", txn.w_sent, txn.beats(), txn.describe()));
+    end
+    if (resp == RESP_SLVERR) n_b_slverr++;
+
+    // Region outcome of every beat
+    any_fail   = 0;
+    any_either = 0;
+    for (int beat = 0; beat < txn.beats(); beat++) begin
+      result = model.region_check(port, txn.beat_addr(beat), 1, txn.t_addr, now);
+      if (result == REGION_FAIL) any_fail = 1;
+      if (result == REGION_EITHER) any_either = 1;
+    end
+    if (resp != RESP_OKAY && resp != RESP_SLVERR) begin
+      error(port, $sformatf("BRESP %0d: %s", resp, txn.describe()));
+    end else if (!txn.ctrl_reset_hit) begin
+      if (resp == RESP_OKAY && any_fail) begin
+        error(port, $sformatf("B OKAY but a beat fails its region: %s", txn.describe()));
+      end
+      if (resp == RESP_SLVERR && !any_fail && !any_either) begin
+        error(port, $sformatf("B SLVERR but every beat passes its region: %s", txn.describe()));
+      end
+    end
+
+    // Settle the memory records
+    if (records.exists(txn.serial)) begin
+      foreach (records[txn.serial][k]) begin
+        fy_wr_rec rec;
+        logic [BURST_ADDR_W-1:0] block;
+        rec = records[txn.serial][k];
+        block = record_blocks[txn.serial][k];
+        rec.t_b = now;
+        rec.b_done = 1;
+        if (txn.ctrl_reset_hit) begin
+          model.remove_write(rec, block);
+          continue;
+        end
+        result = model.region_check(port, {block, 5'd0}, 1, txn.t_addr, now);
+        if (resp == RESP_SLVERR && result == REGION_FAIL) model.remove_write(rec, block);
+        else if (resp == RESP_SLVERR && result == REGION_EITHER) rec.optional = 1;
+      end
+      records.delete(txn.serial);
+      record_blocks.delete(txn.serial);
+    end
+  endfunction
+
+  // READ PATH
+  function void ar(int port, fy_axi_txn txn, time now);
+    txn.t_addr = now;
+    txn.addr_done = 1;
+    txn.seq = next_seq[port]++;
+    if (reads_out[port] >= int'(MAX_READS)) begin
+      error(port, $sformatf(
+            "AR accepted with %0d reads outstanding: %s", reads_out[port], txn.describe()));
+    end
+    reads_out[port]++;
+    reads[port][int'(txn.id)].push_back(txn);
+    last_progress = now;
+  endfunction
+
+  // Returns 1 when the beat completes its transaction.
+  function bit r(int port, logic [AXI_ID_W-1:0] id, logic [AXI_DATA_W-1:0] data, logic [1:0] resp,
+                 logic last, time now);
+    fy_axi_txn txn;
+    fy_region_result_e result;
+    logic [AXI_ADDR_W-1:0] addr;
+    int beat;
+    string mismatch;
+    n_r_beats++;
+    last_progress = now;
+    if (!reads[port].exists(int'(id)) || reads[port][int'(id)].size() == 0) begin
+      error(port, $sformatf("R id=%0h without an outstanding read", id));
+      return 0;
+    end
+    txn  = reads[port][int'(id)][0];
+    beat = txn.r_seen++;
+    txn.rdata.push_back(data);
+    txn.rresp.push_back(resp);
+    txn.t_beat.push_back(now);
+    addr = txn.beat_addr(beat);
+    model.count_bytes(port, BURST_BYTES, now);
+
+    if (last !== (beat == txn.beats() - 1)) begin
+      error(port, $sformatf(
+            "RLAST=%0b on beat %0d of %0d: %s", last, beat, txn.beats(), txn.describe()));
+    end
+    result = model.region_check(port, addr, 0, txn.t_addr, now);
+    if (resp == RESP_SLVERR) begin
+      n_r_slverr++;
+      if (data !== '0)
+        error(port, $sformatf("SLVERR beat %0d with data: %s", beat, txn.describe()));
+      if (result == REGION_PASS && !txn.ctrl_reset_hit) begin
+        if (phy_slverr_seen < phy_slverr_allowed) phy_slverr_seen++;
+        else error(port, $sformatf("SLVERR on beat %0d inside a region: %s", beat, txn.describe()));
+      end
+    end else if (resp == RESP_OKAY) begin
+      if (result == REGION_FAIL) begin
+        error(port, $sformatf("OKAY on beat %0d that fails its region: %s", beat, txn.describe()));
+      end else begin
+        mismatch = model.check_read(addr[AXI_ADDR_W-1:BURST_OFFSET_W], txn.t_addr, now, data);
+        n_data_checked++;
+        if (mismatch != "") begin
+          error(port, $sformatf(
+                "data on beat %0d (block %08h): %s: %s",
+                beat,
+                {
+                  addr[AXI_ADDR_W-1:BURST_OFFSET_W], 5'd0
+                },
+                mismatch,
+                txn.describe()
+                ));
+        end
+      end
+    end else begin
+      error(port, $sformatf("RRESP %0d on beat %0d: %s", resp, beat, txn.describe()));
+    end
+
+    if (beat == txn.beats() - 1) begin
+      void'(reads[port][int'(id)].pop_front());
+      reads_out[port]--;
+      txn.t_done = now;
+      txn.done   = 1;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // RESETS
+  // Port reset: writes without B may have reached DRAM in part. A handshake
+  // in the edge just before the reset may not have been seen by the agent,
+  // so one more W beat than seen is allowed as well.
+  function void port_reset(int port, fy_axi_txn unfinished[$], time now);
+    int recorded;
+    int limit;
+    foreach (unfinished[k]) begin
+      fy_axi_txn txn;
+      txn = unfinished[k];
+      txn.aborted = 1;
+      txn.done = 1;
+      if (!txn.write) continue;
+      recorded = 0;
+      if (!txn.addr_done) begin
+        txn.t_addr = now - time'(4ns);
+        txn.seq = next_seq[port]++;
+        txn.addr_done = 1;
+      end else begin
+        recorded = txn.w_sent;
+      end
+      limit = (txn.w_sent + 1 < txn.beats()) ? txn.w_sent + 1 : txn.beats();
+      for (int beat = recorded; beat < limit; beat++) add_beat_record(txn, beat, 1);
+      if (records.exists(txn.serial)) begin
+        foreach (records[txn.serial][j]) begin
+          records[txn.serial][j].optional = 1;
+          records[txn.serial][j].b_done = 1;
+          records[txn.serial][j].t_b = now;
+        end
+        records.delete(txn.serial);
+        record_blocks.delete(txn.serial);
+      end
+    end
+    writes[port].delete();
+    reads[port].delete();
+    reads_out[port]  = 0;
+    writes_out[port] = 0;
+  endfunction
+
+  // Controller reset: outstanding work may end in SLVERR and DRAM is lost.
+  function void ctrl_reset(time now);
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      foreach (writes[port][k]) writes[port][k].ctrl_reset_hit = 1;
+      foreach (reads[port][id]) foreach (reads[port][id][k]) reads[port][id][k].ctrl_reset_hit = 1;
+    end
+    model.clear_memory();
+  endfunction
+
+  // END OF TEST
+  function int unsigned check_empty();
+    int unsigned lost;
+    lost = 0;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      foreach (writes[port][k]) begin
+        error(port, $sformatf("no B for %s", writes[port][k].describe()));
+        lost++;
+      end
+      foreach (reads[port][id]) begin
+        foreach (reads[port][id][k]) begin
+          error(port, $sformatf(
+                "read incomplete (%0d beats): %s",
+                reads[port][id][k].r_seen,
+                reads[port][id][k].describe()
+                ));
+          lost++;
+        end
+      end
+    end
+    return lost;
+  endfunction
+endclass

@@ -1,0 +1,15 @@
+// Host-side testbench classes: agents, reference model, scoreboard and tests.
+package fy_tb_pkg;
+  timeunit 1ps; timeprecision 100fs;
+  import fy_pkg::*;
+  import fy_dev_pkg::*;
+
+  `include "fy_tb_util.svh"
+  `include "fy_axi_txn.svh"
+  `include "fy_ref_model.svh"
+  `include "fy_scoreboard.svh"
+  `include "fy_axi_master.svh"
+  `include "fy_apb_master.svh"
+  `include "fy_tb_env.svh"
+  `include "fy_tests.svh"
+endpackage
