@@ -24,6 +24,7 @@ rtl/port/fy_port_burst.sv
 rtl/port/fy_port_rd_split.sv
 rtl/port/fy_port_wr_split.sv
 rtl/port/fy_port_rob.sv
+rtl/port/fy_port_stats.sv
 rtl/port/fy_port_front.sv
 rtl/port/fy_port.sv
 rtl/mapq/fy_mapq_alloc.sv
@@ -35,6 +36,7 @@ rtl/rdret/fy_rdret.sv
 rtl/regs/fy_regs_file.sv
 rtl/regs/fy_regs_cfg_cdc.sv
 rtl/regs/fy_regs_table_cdc.sv
+rtl/regs/fy_regs_port_cdc.sv
 rtl/regs/fy_regs.sv
 rtl/fsw/fy_fsw_hs.sv
 rtl/fsw/fy_fsw_pd.sv

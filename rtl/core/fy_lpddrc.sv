@@ -132,6 +132,13 @@ module fy_lpddrc
   logic         [NUM_CHANNELS-1:0]                   rob_wr_valid;
   rob_wr_t      [NUM_CHANNELS-1:0]                   rob_wr;
   logic         [NUM_CHANNELS-1:0][            15:0] err_count;
+  logic         [NUM_CHANNELS-1:0][            31:0] err_total;
+
+  // PORT COUNTER AND PORT-CLOCK CONFIGURATION WIRES
+  logic         [   NUM_PORTS-1:0]                   port_arst_n;
+  port_stats_t  [   NUM_PORTS-1:0]                   port_stats;
+  logic         [   NUM_PORTS-1:0]                   stats_clear;
+  port_acfg_t   [   NUM_PORTS-1:0]                   port_acfg;
 
   // PORT CONFIGURATION
 
@@ -164,6 +171,8 @@ module fy_lpddrc
         .rst_no(arst_n)
     );
 
+    assign port_arst_n[p] = arst_n;
+
 
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rob_sel
       assign port_rob_wr_valid[p][c] = rob_wr_valid[c] && (rob_wr[c].port == PORT_W'(p));
@@ -192,6 +201,9 @@ module fy_lpddrc
         .r_ready_i     (r_ready_i[p]),
         .r_o           (r_o[p]),
         .active_o      (port_active[p]),
+        .acfg_i        (port_acfg[p]),
+        .stats_clear_i (stats_clear[p]),
+        .stats_o       (port_stats[p]),
         .cclk_i        (cclk_i),
         .crst_ni       (crst_n),
         .ctrl_ready_i  (ctrl_ready),
@@ -357,7 +369,8 @@ module fy_lpddrc
         .inflight_o    (inflight[c]),
         .step_down_o   (step_down[c]),
         .err_at_floor_o(err_at_floor[c]),
-        .err_count_o   (err_count[c])
+        .err_count_o   (err_count[c]),
+        .err_total_o   (err_total[c])
     );
   end
 
@@ -456,6 +469,8 @@ module fy_lpddrc
     status.err_at_floor  = |err_at_floor;
     status.err_count_ch0 = err_count[0];
     status.err_count_ch1 = err_count[1];
+    status.err_total_ch0 = err_total[0];
+    status.err_total_ch1 = err_total[1];
   end
 
   // REGISTERS
@@ -489,7 +504,12 @@ module fy_lpddrc
       .table_timing_o(table_timing),
       .table_mrw_o   (table_mrw),
       .status_i      (status),
-      .event_i       (ctrl_event)
+      .event_i       (ctrl_event),
+      .aclk_i        (aclk_i),
+      .arst_ni       (port_arst_n),
+      .port_stats_i  (port_stats),
+      .stats_clear_o (stats_clear),
+      .port_acfg_o   (port_acfg)
   );
 
   // WAKE

@@ -27,9 +27,14 @@ module fy_port_front
     input  logic                        r_ready_i,
     output axi_r_t                      r_o,
     output logic                        active_o,
+    // PORT-CLOCK CONFIGURATION AND COUNTER EVENTS
+    input  logic     [  RT_LIMIT_W-1:0] rt_limit_i,
+    output logic                        r_load_o,
+    output logic     [  READ_TAG_W-1:0] r_load_tag_o,
+    output logic     [  AXI_SIZE_W-1:0] w_size_o,
     // BACK END STATE
-    input  logic                        link_i,      // low once the back end has been reset
-    input  logic                        up_i,        // back end ready for new transactions
+    input  logic                        link_i,        // low once the back end has been reset
+    input  logic                        up_i,          // back end ready for new transactions
     // CROSSINGS TO CCLK
     output logic                        ar_push_o,
     output port_ar_t                    ar_o,
@@ -87,8 +92,9 @@ module fy_port_front
   logic [READ_TAG_W-1:0]                   oldest_tag;
   logic                                    ar_ready_q;
   logic                                    ar_fire;
+  logic                                    rt_room;
 
-  assign ar_fire = ar_valid_i && ar_ready_q;
+  assign ar_fire = ar_valid_i && ar_ready_o;
   assign oldest_tag = rd_oldest_q[READ_TAG_W-1:0];
   assign rd_alloc_d = rd_alloc_q + (READ_TAG_W + 1)'(ar_fire);
   assign rd_oldest_d = rd_oldest_q
@@ -98,7 +104,7 @@ module fy_port_front
   assign ar_push_o = ar_fire;
   assign ar_o.tag = rd_alloc_q[READ_TAG_W-1:0];
   assign ar_o.ar = ar_i;
-  assign ar_ready_o = ar_ready_q;
+  assign ar_ready_o = ar_ready_q && rt_room;
 
   // R OUTPUT REGISTER
   logic                    r_valid_q;
@@ -136,8 +142,50 @@ module fy_port_front
     end
   end
 
-  assign r_valid_o = r_valid_q;
-  assign r_o       = r_q;
+  assign r_valid_o    = r_valid_q;
+  assign r_o          = r_q;
+
+  assign r_load_o     = r_from_fifo || r_from_flush;
+  assign r_load_tag_o = r_load_tag;
+
+  // REAL-TIME BEAT LIMIT
+  // The headroom is registered, so ARLEN passes a single compare on its way
+  // to ARREADY. Beats returned in the current cycle are credited one cycle
+  // later, which only makes the limit stricter.
+  if (READ_ONLY) begin : g_rt_limit
+    localparam int unsigned RtBeatW = RT_LIMIT_W + 1;
+
+    logic [RtBeatW-1:0] rt_beats_q;  // accepted and not yet returned
+    logic [RtBeatW-1:0] rt_beats_d;
+    logic [RtBeatW-1:0] rt_headroom_q;
+    logic [RtBeatW-1:0] rt_new_beats;
+    logic [RtBeatW-1:0] rt_limit;
+    logic               r_fire;
+
+    assign r_fire       = r_valid_q && r_ready_i;
+    assign rt_limit     = RtBeatW'(rt_limit_i);
+    assign rt_new_beats = RtBeatW'(ar_i.len) + RtBeatW'(1);
+    assign rt_room      = rt_new_beats <= rt_headroom_q;
+    assign rt_beats_d   = rt_beats_q + (ar_fire ? rt_new_beats : '0) - RtBeatW'(r_fire);
+
+    always_ff @(posedge aclk_i or negedge arst_ni) begin
+      if (!arst_ni) begin
+        rt_beats_q    <= '0;
+        rt_headroom_q <= '0;
+      end else begin
+        rt_beats_q    <= rt_beats_d;
+        rt_headroom_q <= (rt_limit > rt_beats_d) ? rt_limit - rt_beats_d : '0;
+      end
+    end
+
+    `FY_ASSERT(a_rt_return_owned, r_fire |-> rt_beats_q != '0, aclk_i, arst_ni)
+    `FY_ASSERT(a_rt_beats_bound, rt_beats_q < RtBeatW'(1 << RT_LIMIT_W), aclk_i, arst_ni)
+  end else begin : g_no_rt_limit
+    logic unused_rt_limit;
+
+    assign unused_rt_limit = ^rt_limit_i;
+    assign rt_room         = 1'b1;
+  end
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin
     if (!arst_ni) begin
@@ -178,6 +226,7 @@ module fy_port_front
     assign aw_o        = '0;
     assign w_push_o    = 1'b0;
     assign w_o         = '0;
+    assign w_size_o    = '0;
     assign b_pop_o     = 1'b0;
     assign writes_done = 1'b1;
     assign wr_active   = 1'b0;
@@ -185,22 +234,23 @@ module fy_port_front
     // WRITE TABLE
     // Bursts in AW order. wr_w_q is the burst taking W beats, wr_b_q the
     // next to answer, and wr_count_q counts bursts until their B handshake.
-    logic [MAX_WRITES-1:0][ AXI_ID_W-1:0] wr_id_q;
-    logic [MAX_WRITES-1:0][AXI_LEN_W-1:0] wr_len_q;
-    logic [ WRITE_PTR_W:0]                wr_aw_q;
-    logic [ WRITE_PTR_W:0]                wr_w_q;
-    logic [ WRITE_PTR_W:0]                wr_b_q;
-    logic [ WRITE_PTR_W:0]                wr_aw_d;
-    logic [ WRITE_PTR_W:0]                wr_w_d;
-    logic [ WRITE_PTR_W:0]                wr_count_q;
-    logic [ WRITE_PTR_W:0]                wr_count_d;
-    logic [ AXI_LEN_W-1:0]                w_beat_q;
-    logic                                 aw_ready_q;
-    logic                                 w_ready_q;
-    logic                                 aw_fire;
-    logic                                 w_fire;
-    logic                                 w_burst_end;
-    logic                                 b_fire;
+    logic [MAX_WRITES-1:0][  AXI_ID_W-1:0] wr_id_q;
+    logic [MAX_WRITES-1:0][ AXI_LEN_W-1:0] wr_len_q;
+    logic [MAX_WRITES-1:0][AXI_SIZE_W-1:0] wr_size_q;
+    logic [ WRITE_PTR_W:0]                 wr_aw_q;
+    logic [ WRITE_PTR_W:0]                 wr_w_q;
+    logic [ WRITE_PTR_W:0]                 wr_b_q;
+    logic [ WRITE_PTR_W:0]                 wr_aw_d;
+    logic [ WRITE_PTR_W:0]                 wr_w_d;
+    logic [ WRITE_PTR_W:0]                 wr_count_q;
+    logic [ WRITE_PTR_W:0]                 wr_count_d;
+    logic [ AXI_LEN_W-1:0]                 w_beat_q;
+    logic                                  aw_ready_q;
+    logic                                  w_ready_q;
+    logic                                  aw_fire;
+    logic                                  w_fire;
+    logic                                  w_burst_end;
+    logic                                  b_fire;
 
     assign aw_fire     = aw_valid_i && aw_ready_q;
     assign w_fire      = w_valid_i && w_ready_q;
@@ -217,6 +267,7 @@ module fy_port_front
     assign w_push_o    = w_fire && !flush_q;
     assign w_o.data    = w_i.data;
     assign w_o.strb    = w_i.strb;
+    assign w_size_o    = wr_size_q[wr_w_q[WRITE_PTR_W-1:0]];
 
     // B OUTPUT REGISTER
     logic   b_valid_q;
@@ -253,6 +304,7 @@ module fy_port_front
       if (!arst_ni) begin
         wr_id_q    <= '0;
         wr_len_q   <= '0;
+        wr_size_q  <= '0;
         wr_aw_q    <= '0;
         wr_w_q     <= '0;
         wr_b_q     <= '0;
@@ -262,8 +314,9 @@ module fy_port_front
         w_ready_q  <= 1'b0;
       end else begin
         if (aw_fire) begin
-          wr_id_q[wr_aw_q[WRITE_PTR_W-1:0]]  <= aw_i.id;
-          wr_len_q[wr_aw_q[WRITE_PTR_W-1:0]] <= aw_i.len;
+          wr_id_q[wr_aw_q[WRITE_PTR_W-1:0]]   <= aw_i.id;
+          wr_len_q[wr_aw_q[WRITE_PTR_W-1:0]]  <= aw_i.len;
+          wr_size_q[wr_aw_q[WRITE_PTR_W-1:0]] <= aw_i.size;
         end
         if (w_fire) begin
           w_beat_q <= w_burst_end ? '0 : w_beat_q + AXI_LEN_W'(1);

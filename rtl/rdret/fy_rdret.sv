@@ -34,7 +34,8 @@ module fy_rdret
     output logic                           inflight_o,
     output logic                           step_down_o,
     output logic                           err_at_floor_o,
-    output logic         [           15:0] err_count_o
+    output logic         [           15:0] err_count_o,
+    output logic         [           31:0] err_total_o
 );
 
   `include "fy_assert.svh"
@@ -216,6 +217,19 @@ module fy_rdret
   assign err_at_floor_o = floor_q;
   assign err_count_o    = err_count_q;
 
+  // ERRORS SINCE RESET
+  logic [31:0] err_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_total_q <= '0;
+    end else if (phy_rd_valid_i && phy_rd_err_i && (err_total_q != '1)) begin
+      err_total_q <= err_total_q + 32'd1;
+    end
+  end
+
+  assign err_total_o = err_total_q;
+
   // ASSERTIONS
   `FY_ASSERT(a_return_has_tag, phy_rd_valid_i |-> count_q != '0, clk_i, rst_ni)
   `FY_ASSERT(a_tag_room, push && !pop |-> 32'(count_q) < DEPTH, clk_i, rst_ni)
@@ -245,5 +259,6 @@ module fy_rdret
   `FY_ASSERT_KNOWN(a_valid_known, {done_valid_o, rearm_valid_o, inflight_o, step_down_o}, clk_i,
                    rst_ni)
   `FY_ASSERT(a_return_known, pop |-> !$isunknown({phy_rd_err_i, head}), clk_i, rst_ni)
+  `FY_ASSERT(a_total_not_below_window, err_total_q >= 32'(err_count_q), clk_i, rst_ni)
 
 endmodule

@@ -34,7 +34,13 @@ module fy_regs
     output timing_t                       table_timing_o,
     output mrw_table_t                    table_mrw_o,
     input  ctrl_status_t                  status_i,
-    input  ctrl_event_t                   event_i
+    input  ctrl_event_t                   event_i,
+    // PORT CLOCKS
+    input  logic         [ NUM_PORTS-1:0] aclk_i,
+    input  logic         [ NUM_PORTS-1:0] arst_ni,
+    input  port_stats_t  [ NUM_PORTS-1:0] port_stats_i,
+    output logic         [ NUM_PORTS-1:0] stats_clear_o,
+    output port_acfg_t   [ NUM_PORTS-1:0] port_acfg_o
 );
 
   `include "fy_assert.svh"
@@ -56,35 +62,47 @@ module fy_regs
   logic         [   NUM_SP-1:0] table_protect;
   ctrl_status_t                 status_sync;
   ctrl_event_t                  event_sync;
+  port_acfg_t                   reg_acfg;
+  logic                         acfg_write;
+  logic                         snapshot;
+  logic                         snapshot_clear;
+  logic         [NUM_PORTS-1:0] snapshot_busy;
+  port_stats_t  [NUM_PORTS-1:0] counters;
 
   fy_regs_file #(
       .NUM_PORTS (NUM_PORTS),
       .APB_ADDR_W(APB_ADDR_W)
   ) u_file (
-      .pclk_i         (pclk_i),
-      .rst_ni         (prst_ni),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .prdata_o       (prdata_o),
-      .pready_o       (pready_o),
-      .pslverr_o      (pslverr_o),
-      .irq_o          (irq_o),
-      .cfg_o          (reg_cfg),
-      .port_cfg_o     (reg_port_cfg),
-      .timing_o       (reg_timing),
-      .mrw_o          (reg_mrw),
-      .ctrl_write_o   (ctrl_write),
-      .port_write_o   (port_write),
-      .cmd_write_o    (cmd_write),
-      .cmd_o          (cmd_word),
-      .cmd_pending_i  (cmd_pending_q),
-      .table_protect_i(table_protect),
-      .status_i       (status_sync),
-      .event_i        (event_sync)
+      .pclk_i          (pclk_i),
+      .rst_ni          (prst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .irq_o           (irq_o),
+      .cfg_o           (reg_cfg),
+      .port_cfg_o      (reg_port_cfg),
+      .timing_o        (reg_timing),
+      .mrw_o           (reg_mrw),
+      .ctrl_write_o    (ctrl_write),
+      .port_write_o    (port_write),
+      .acfg_o          (reg_acfg),
+      .acfg_write_o    (acfg_write),
+      .snapshot_o      (snapshot),
+      .snapshot_clear_o(snapshot_clear),
+      .snapshot_busy_i (|snapshot_busy),
+      .counters_i      (counters),
+      .cmd_write_o     (cmd_write),
+      .cmd_o           (cmd_word),
+      .cmd_pending_i   (cmd_pending_q),
+      .table_protect_i (table_protect),
+      .status_i        (status_sync),
+      .event_i         (event_sync)
   );
 
   // TABLE LOCK AND COPY
@@ -156,6 +174,25 @@ module fy_regs
         .fresh_valid_o()
     );
     /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // PORT COUNTERS AND PORT-CLOCK CONFIGURATION
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_clock
+    fy_regs_port_cdc u_port_clock_cdc (
+        .pclk_i       (pclk_i),
+        .prst_ni      (prst_ni),
+        .snapshot_i   (snapshot),
+        .clear_i      (snapshot_clear),
+        .busy_o       (snapshot_busy[p]),
+        .counters_o   (counters[p]),
+        .acfg_i       (reg_acfg),
+        .acfg_write_i (acfg_write),
+        .aclk_i       (aclk_i[p]),
+        .arst_ni      (arst_ni[p]),
+        .stats_i      (port_stats_i[p]),
+        .stats_clear_o(stats_clear_o[p]),
+        .acfg_o       (port_acfg_o[p])
+    );
   end
 
   // SOFTWARE COMMAND

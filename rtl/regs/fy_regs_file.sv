@@ -26,6 +26,13 @@ module fy_regs_file
     output mrw_table_t   [    NUM_SP-1:0] mrw_o,
     output logic                          ctrl_write_o,
     output logic         [ NUM_PORTS-1:0] port_write_o,
+    output port_acfg_t                    acfg_o,
+    output logic                          acfg_write_o,
+    // COUNTER SNAPSHOT
+    output logic                          snapshot_o,
+    output logic                          snapshot_clear_o,
+    input  logic                          snapshot_busy_i,
+    input  port_stats_t  [ NUM_PORTS-1:0] counters_i,
     // COMMAND
     output logic                          cmd_write_o,
     output sw_cmd_t                       cmd_o,
@@ -56,6 +63,10 @@ module fy_regs_file
   logic       [   INT_BITS-1:0] int_enable_q;
   logic       [   INT_BITS-1:0] int_enable_d;
   logic                         irq_q;
+  port_acfg_t                   acfg_q;
+  port_acfg_t                   acfg_d;
+  logic                         counter_clear_q;
+  logic                         counter_clear_d;
 
   // DECODE
   logic                         access;
@@ -66,6 +77,7 @@ module fy_regs_file
   logic       [            4:0] block_word;  // paddr[6:2]
   logic                         hit_ctrl;
   logic                         hit_port;
+  logic                         counter_word;
   logic                         hit_timing;
   logic                         hit_mrw;
   logic       [     PORT_W-1:0] port_index;
@@ -91,9 +103,11 @@ module fy_regs_file
   assign half_block = paddr_i[11:6];
   assign block_word = paddr_i[6:2];
 
-  assign hit_ctrl = (word <= WORD_ADDR_W'(W_ERR_COUNT));
+  assign hit_ctrl = (word <= WORD_ADDR_W'(W_ERR_TOTAL1));
+  assign counter_word = (block_word >= 5'(PORT_RD_BYTES_LO)) && (block_word <= 5'(PORT_LAT_COUNT));
   assign hit_port = (block >= 5'(PORT_BLOCK_BASE)) && (block < 5'(PORT_BLOCK_BASE + MAX_PORTS))
-      && ((block_word <= 5'(PORT_DEADLINE)) || (block_word >= 5'(PORT_REGION_FIRST)));
+      && ((block_word <= 5'(PORT_DEADLINE)) || counter_word
+      || (block_word >= 5'(PORT_REGION_FIRST)));
   assign hit_timing = (block >= 5'(TIMING_BLOCK_BASE)) && (block < 5'(TIMING_BLOCK_BASE + NUM_SP))
       && (block_word < 5'(TIMING_REGS));
   assign hit_mrw = (half_block >= 6'(MRW_BLOCK_BASE)) && (half_block < 6'(MRW_BLOCK_BASE + NUM_SP))
@@ -170,6 +184,13 @@ module fy_regs_file
           read_word[15:0]  = status_i.err_count_ch0;
           read_word[31:16] = status_i.err_count_ch1;
         end
+        W_RT_LIMIT: read_word[RT_LIMIT_W-1:0] = acfg_q.rt_limit;
+        W_COUNTER: begin
+          read_word[1]  = counter_clear_q;
+          read_word[31] = snapshot_busy_i;
+        end
+        W_ERR_TOTAL0: read_word = status_i.err_total_ch0;
+        W_ERR_TOTAL1: read_word = status_i.err_total_ch1;
         default: read_word = '0;
       endcase
     end else if (hit_port && port_present) begin
@@ -198,6 +219,13 @@ module fy_regs_file
               end
               5'(PORT_STARVE_BOUND): read_word[15:0] = port_q[p].starve_bound;
               5'(PORT_DEADLINE): read_word[7:0] = port_q[p].deadline;
+              5'(PORT_RD_BYTES_LO): read_word = counters_i[p].rd_bytes[31:0];
+              5'(PORT_RD_BYTES_HI): read_word = counters_i[p].rd_bytes[63:32];
+              5'(PORT_WR_BYTES_LO): read_word = counters_i[p].wr_bytes[31:0];
+              5'(PORT_WR_BYTES_HI): read_word = counters_i[p].wr_bytes[63:32];
+              5'(PORT_LAT_SUM): read_word = counters_i[p].lat_sum;
+              5'(PORT_LAT_MAX): read_word[15:0] = counters_i[p].lat_max;
+              5'(PORT_LAT_COUNT): read_word = counters_i[p].lat_count;
               default: read_word = '0;
             endcase
           end
@@ -228,16 +256,20 @@ module fy_regs_file
   assign write_ok = write && mapped && !table_refused && !cmd_refused;
 
   always_comb begin
-    cfg_d        = cfg_q;
-    port_d       = port_q;
-    timing_d     = timing_q;
-    mrw_d        = mrw_q;
-    int_enable_d = int_enable_q;
-    int_status_d = int_status_q;
-    ctrl_write_o = 1'b0;
-    port_write_o = '0;
-    cmd_write_o  = 1'b0;
-    cmd_o        = '{op: sw_op_e'(merged[1:0]), sp: merged[5:4]};
+    cfg_d           = cfg_q;
+    port_d          = port_q;
+    timing_d        = timing_q;
+    mrw_d           = mrw_q;
+    int_enable_d    = int_enable_q;
+    int_status_d    = int_status_q;
+    acfg_d          = acfg_q;
+    counter_clear_d = counter_clear_q;
+    ctrl_write_o    = 1'b0;
+    port_write_o    = '0;
+    acfg_write_o    = 1'b0;
+    snapshot_o      = 1'b0;
+    cmd_write_o     = 1'b0;
+    cmd_o           = '{op: sw_op_e'(merged[1:0]), sp: merged[5:4]};
 
     if (write_ok && hit_ctrl) begin
       unique case (word)
@@ -251,7 +283,7 @@ module fy_regs_file
           cfg_d.boot_sp        = merged[9:8];
         end
         // A command word with OP zero carries no command, so it is dropped here.
-        W_CMD: cmd_write_o = pstrb_i[0] && (merged[1:0] != SW_NONE);
+        W_CMD:        cmd_write_o = pstrb_i[0] && (merged[1:0] != SW_NONE);
         W_INT_ENABLE: int_enable_d = merged[INT_BITS-1:0];
         W_WATERMARK: begin
           cfg_d.wr_high = merged[5:0];
@@ -265,26 +297,35 @@ module fy_regs_file
           cfg_d.idle_close = merged[7:0];
           cfg_d.rt_reserve = merged[13:8];
         end
-        W_REFCFG: cfg_d.ref_settle = merged[4:0];
+        W_REFCFG:     cfg_d.ref_settle = merged[4:0];
         W_ERR_WINDOW: cfg_d.err_window = merged[23:0];
         W_ERR_THRESH: cfg_d.err_thresh = merged[15:0];
-        W_PD_IDLE: cfg_d.pd_idle = merged[15:0];
-        W_SR_IDLE: cfg_d.sr_idle = merged[23:0];
+        W_PD_IDLE:    cfg_d.pd_idle = merged[15:0];
+        W_SR_IDLE:    cfg_d.sr_idle = merged[23:0];
         W_RT_PREFETCH: begin
           cfg_d.rt_watermark = merged[7:0];
           cfg_d.rt_timeout   = merged[31:16];
         end
-        default: ;
+        W_RT_LIMIT: begin
+          acfg_d.rt_limit = merged[RT_LIMIT_W-1:0];
+          acfg_write_o    = 1'b1;
+        end
+        // A snapshot asked for while one is still running is dropped.
+        W_COUNTER: begin
+          counter_clear_d = merged[1];
+          snapshot_o      = merged[0] && !snapshot_busy_i;
+        end
+        default:      ;
       endcase
       ctrl_write_o = (word != WORD_ADDR_W'(W_STATUS)) && (word != WORD_ADDR_W'(W_CMD))
           && (word != WORD_ADDR_W'(W_INT_STATUS)) && (word != WORD_ADDR_W'(W_INT_ENABLE))
-          && (word != WORD_ADDR_W'(W_ERR_COUNT));
+          && (word != WORD_ADDR_W'(W_ERR_COUNT)) && (word < WORD_ADDR_W'(W_RT_LIMIT));
     end
 
     if (write_ok && hit_port && port_present) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (port_index == PORT_W'(p)) begin
-          port_write_o[p] = 1'b1;
+          port_write_o[p] = !counter_word;
           if (block_word >= 5'(PORT_REGION_FIRST)) begin
             for (int unsigned n = 0; n < NUM_REGIONS; n++) begin
               if (block_word[3:1] == 3'(n)) begin
@@ -347,33 +388,40 @@ module fy_regs_file
 
   always_ff @(posedge pclk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q        <= CTRL_CFG_RESET;
-      port_q       <= {NUM_PORTS{PORT_CFG_RESET}};
-      timing_q     <= TIMING_RESET;
-      mrw_q        <= '0;
-      int_status_q <= '0;
-      int_enable_q <= '0;
-      irq_q        <= 1'b0;
+      cfg_q           <= CTRL_CFG_RESET;
+      port_q          <= {NUM_PORTS{PORT_CFG_RESET}};
+      timing_q        <= TIMING_RESET;
+      mrw_q           <= '0;
+      int_status_q    <= '0;
+      int_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      acfg_q          <= PORT_ACFG_RESET;
+      counter_clear_q <= 1'b0;
     end else begin
-      cfg_q        <= cfg_d;
-      port_q       <= port_d;
-      timing_q     <= timing_d;
-      mrw_q        <= mrw_d;
-      int_status_q <= int_status_d;
-      int_enable_q <= int_enable_d;
-      irq_q        <= |(int_status_d & int_enable_d);
+      cfg_q           <= cfg_d;
+      port_q          <= port_d;
+      timing_q        <= timing_d;
+      mrw_q           <= mrw_d;
+      int_status_q    <= int_status_d;
+      int_enable_q    <= int_enable_d;
+      irq_q           <= |(int_status_d & int_enable_d);
+      acfg_q          <= acfg_d;
+      counter_clear_q <= counter_clear_d;
     end
   end
 
   // OUTPUTS
-  assign prdata_o   = (access && !pwrite_i) ? read_word : '0;
-  assign pready_o   = 1'b1;
-  assign pslverr_o  = access && (!mapped || (pwrite_i && (table_refused || cmd_refused)));
-  assign irq_o      = irq_q;
-  assign cfg_o      = cfg_q;
-  assign port_cfg_o = port_q;
-  assign timing_o   = timing_q;
-  assign mrw_o      = mrw_q;
+  assign prdata_o         = (access && !pwrite_i) ? read_word : '0;
+  assign pready_o         = 1'b1;
+  assign pslverr_o        = access && (!mapped || (pwrite_i && (table_refused || cmd_refused)));
+  assign irq_o            = irq_q;
+  assign cfg_o            = cfg_q;
+  assign port_cfg_o       = port_q;
+  assign timing_o         = timing_q;
+  assign mrw_o            = mrw_q;
+  assign acfg_o           = acfg_q;
+
+  assign snapshot_clear_o = counter_clear_d;
 
   // ASSERTIONS
   `FY_ASSERT_KNOWN(a_pslverr_known, pslverr_o, pclk_i, rst_ni)

@@ -22,7 +22,11 @@ package fy_regs_pkg;
     W_PD_IDLE     = 10'h00B,
     W_SR_IDLE     = 10'h00C,
     W_RT_PREFETCH = 10'h00D,
-    W_ERR_COUNT   = 10'h00E
+    W_ERR_COUNT   = 10'h00E,
+    W_RT_LIMIT    = 10'h00F,
+    W_COUNTER     = 10'h010,
+    W_ERR_TOTAL0  = 10'h011,
+    W_ERR_TOTAL1  = 10'h012
   } ctrl_reg_e;
 
   // Per-port block at 0x100 + 0x80 * p, words within the block
@@ -34,6 +38,13 @@ package fy_regs_pkg;
   localparam int unsigned PORT_QOS_WEIGHT = 2;
   localparam int unsigned PORT_STARVE_BOUND = 3;
   localparam int unsigned PORT_DEADLINE = 4;
+  localparam int unsigned PORT_RD_BYTES_LO = 8;
+  localparam int unsigned PORT_RD_BYTES_HI = 9;
+  localparam int unsigned PORT_WR_BYTES_LO = 10;
+  localparam int unsigned PORT_WR_BYTES_HI = 11;
+  localparam int unsigned PORT_LAT_SUM = 12;
+  localparam int unsigned PORT_LAT_MAX = 13;
+  localparam int unsigned PORT_LAT_COUNT = 14;
   localparam int unsigned PORT_REGION_FIRST = 16;
 
   // INTERRUPT BITS
@@ -82,6 +93,8 @@ package fy_regs_pkg;
       starve_bound: 16'd256,
       hit_cap: 6'd16
   };
+
+  localparam port_acfg_t PORT_ACFG_RESET = '{rt_limit: RT_LIMIT_W'(160)};
 
   // TIMING TABLE RESET
   localparam timing_t [NUM_SP-1:0] TIMING_RESET = '{

@@ -5,7 +5,7 @@ UNIT_PORT_VARIANTS ?= rw ro
 UNIT_PORT_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/common/fy_async_fifo.sv rtl/common/fy_ram_1r1w.sv rtl/port/fy_port_pkg.sv \
 	rtl/port/fy_port_fifo.sv rtl/port/fy_port_burst.sv rtl/port/fy_port_rd_split.sv \
-	rtl/port/fy_port_wr_split.sv rtl/port/fy_port_rob.sv rtl/port/fy_port_front.sv \
+	rtl/port/fy_port_wr_split.sv rtl/port/fy_port_rob.sv rtl/port/fy_port_stats.sv rtl/port/fy_port_front.sv \
 	rtl/port/fy_port.sv
 UNIT_PORT_DEFINES_rw :=
 UNIT_PORT_DEFINES_ro := +define+TB_READ_ONLY

@@ -64,32 +64,35 @@ module tb_fy_port;
   );
 
   // DEVICE UNDER TEST
-  logic                         aw_valid;
-  logic                         aw_valid_q = 1'b0;
-  logic                         aw_ready;
-  axi_aw_t                      aw = '0;
-  logic                         w_valid = 1'b0;
-  logic                         w_ready;
-  axi_w_t                       w = '0;
-  logic                         b_valid;
-  logic                         b_ready = 1'b0;
-  axi_b_t                       b;
-  logic                         ar_valid;
-  logic                         ar_valid_q = 1'b0;
-  logic                         ar_ready;
-  axi_ar_t                      ar = '0;
-  logic                         r_valid;
-  logic                         r_ready = 1'b0;
-  axi_r_t                       r;
-  logic                         active;
-  logic                         ctrl_ready = 1'b0;
-  port_cfg_t                    cfg;
-  logic      [NUM_CHANNELS-1:0] req_valid;
-  logic      [NUM_CHANNELS-1:0] req_ready = '0;
-  mem_req_t  [NUM_CHANNELS-1:0] req;
-  logic      [NUM_CHANNELS-1:0] rob_wr_valid = '0;
-  rob_wr_t   [NUM_CHANNELS-1:0] rob_wr = '0;
-  logic                         idle;
+  logic                           aw_valid;
+  logic                           aw_valid_q = 1'b0;
+  logic                           aw_ready;
+  axi_aw_t                        aw = '0;
+  logic                           w_valid = 1'b0;
+  logic                           w_ready;
+  axi_w_t                         w = '0;
+  logic                           b_valid;
+  logic                           b_ready = 1'b0;
+  axi_b_t                         b;
+  logic                           ar_valid;
+  logic                           ar_valid_q = 1'b0;
+  logic                           ar_ready;
+  axi_ar_t                        ar = '0;
+  logic                           r_valid;
+  logic                           r_ready = 1'b0;
+  axi_r_t                         r;
+  logic                           active;
+  logic                           ctrl_ready = 1'b0;
+  port_cfg_t                      cfg;
+  logic        [NUM_CHANNELS-1:0] req_valid;
+  logic        [NUM_CHANNELS-1:0] req_ready = '0;
+  mem_req_t    [NUM_CHANNELS-1:0] req;
+  logic        [NUM_CHANNELS-1:0] rob_wr_valid = '0;
+  rob_wr_t     [NUM_CHANNELS-1:0] rob_wr = '0;
+  logic                           idle;
+  port_acfg_t                     acfg;
+  logic                           stats_clear = 1'b0;
+  port_stats_t                    stats;
 
   fy_port #(
       .PORT_ID   (PortId),
@@ -114,6 +117,9 @@ module tb_fy_port;
       .r_ready_i     (r_ready),
       .r_o           (r),
       .active_o      (active),
+      .acfg_i        (acfg),
+      .stats_clear_i (stats_clear),
+      .stats_o       (stats),
       .cclk_i        (cclk),
       .crst_ni       (crst_n),
       .ctrl_ready_i  (ctrl_ready),
@@ -254,6 +260,7 @@ module tb_fy_port;
     int unsigned error_beats;
     logic reset_hit;  // outstanding across a controller reset
     logic accepted;
+    longint unsigned ar_cycle;  // aclk cycle of the AR handshake
   endclass
 
   int unsigned epoch = 0;
@@ -334,6 +341,13 @@ module tb_fy_port;
       room    = (4096 - t.addr[11:0]) / 32;
       t.len   = (room > 64) ? 63 : room - 1;
     end
+    if (rt_len != 0) begin
+      t.size  = 5;
+      t.burst = 1;
+      t.addr  = {4'(epoch), 16'($urandom), 12'($urandom_range(7)) << 9};
+      t.len   = rt_len - 1;
+    end
+    if (t.len + 1 > len_cap) t.len = len_cap - 1;
     t.user = 8'($urandom);
     for (int unsigned n = 0; n <= t.len; n++) begin
       t.wdata.push_back(
@@ -345,6 +359,9 @@ module tb_fy_port;
   endfunction
 
   // SHARED STATE
+  int unsigned rt_len = 0;  // beats of every read when nonzero
+  int unsigned len_cap = 256;  // most beats of any burst
+  logic r_hold = 1'b0;  // R held back without the watchdog
   logic streaming = 1'b0;  // full-size INCR reads and writes at full rate
   logic single_beat = 1'b0;
   axi_txn ar_pending[$];
@@ -390,6 +407,119 @@ module tb_fy_port;
   int unsigned stream_w_beats = 0;
   int unsigned stream_cycles = 0;
 
+  // COUNTER AND REAL-TIME LIMIT MODEL
+  // Written from the counter and RT_LIMIT paragraphs of the specification.
+  // Values read out at a clear are added to taken_*, so the counter after
+  // the clear plus everything taken must equal the model.
+  longint unsigned aclk_cycle = 0;
+  longint unsigned model_rd_bytes = 0;
+  longint unsigned model_wr_bytes = 0;
+  longint unsigned model_lat_sum = 0;
+  longint unsigned model_lat_max = 0;
+  longint unsigned model_lat_count = 0;
+  longint unsigned taken_rd_bytes = 0;
+  longint unsigned taken_wr_bytes = 0;
+  longint unsigned taken_lat_sum = 0;
+  longint unsigned taken_lat_max = 0;
+  longint unsigned taken_lat_count = 0;
+  int unsigned rt_out = 0;  // beats accepted and not yet returned
+  int unsigned rt_out_max = 0;
+  int unsigned rt_reads_max = 0;
+  int unsigned n_clears = 0;
+  int unsigned n_counter_checks = 0;
+  int unsigned n_long_latency = 0;
+
+  function automatic void model_counters_reset();
+    model_rd_bytes = 0;
+    model_wr_bytes = 0;
+    model_lat_sum = 0;
+    model_lat_max = 0;
+    model_lat_count = 0;
+    taken_rd_bytes = 0;
+    taken_wr_bytes = 0;
+    taken_lat_sum = 0;
+    taken_lat_max = 0;
+    taken_lat_count = 0;
+    rt_out = 0;
+  endfunction
+
+  function automatic void model_ar(axi_txn t);
+    int unsigned open;
+    t.ar_cycle = aclk_cycle;
+    if (ReadOnly) begin
+      if (rt_out + t.len + 1 > int'(acfg.rt_limit)) begin
+        fail($sformatf(
+             "AR of %0d beats accepted with %0d beats out, RT_LIMIT %0d",
+             t.len + 1,
+             rt_out,
+             acfg.rt_limit
+             ));
+      end
+      rt_out += t.len + 1;
+      if (rt_out > rt_out_max) rt_out_max = rt_out;
+      open = 0;
+      for (int i = 0; i < 64; i++) open += rd_by_id[i].size();
+      if (open + 1 > rt_reads_max) rt_reads_max = open + 1;
+    end
+  endfunction
+
+  function automatic void model_r(axi_txn t, input logic last);
+    longint unsigned latency;
+    model_rd_bytes += 1 << t.size;
+    if (ReadOnly) begin
+      if (rt_out == 0) fail("R beat with no accepted beat out");
+      else rt_out--;
+    end
+    if (last) begin
+      latency = aclk_cycle - t.ar_cycle;
+      if (latency > 65535) n_long_latency++;
+      model_lat_sum += latency;
+      if (latency > model_lat_max) model_lat_max = latency;
+      model_lat_count++;
+    end
+  endfunction
+
+  function automatic longint unsigned saturate(input longint unsigned value,
+                                               input longint unsigned ceiling);
+    return (value > ceiling) ? ceiling : value;
+  endfunction
+
+  function automatic void check_counters();
+    longint unsigned seen_max;
+    n_counter_checks++;
+    if (taken_rd_bytes + stats.rd_bytes != model_rd_bytes) begin
+      fail(
+          $sformatf(
+          "read bytes %0d + %0d taken, expected %0d", stats.rd_bytes, taken_rd_bytes, model_rd_bytes
+          ));
+    end
+    if (taken_wr_bytes + stats.wr_bytes != model_wr_bytes) begin
+      fail($sformatf(
+           "write bytes %0d + %0d taken, expected %0d",
+           stats.wr_bytes,
+           taken_wr_bytes,
+           model_wr_bytes
+           ));
+    end
+    if (taken_lat_count + stats.lat_count != model_lat_count) begin
+      fail($sformatf(
+           "reads counted %0d + %0d taken, expected %0d",
+           stats.lat_count,
+           taken_lat_count,
+           model_lat_count
+           ));
+    end
+    if (taken_lat_sum + stats.lat_sum != saturate(model_lat_sum, 64'hFFFF_FFFF)) begin
+      fail($sformatf(
+           "latency sum %0d + %0d taken, expected %0d", stats.lat_sum, taken_lat_sum, model_lat_sum
+           ));
+    end
+    seen_max = (taken_lat_max > stats.lat_max) ? taken_lat_max : stats.lat_max;
+    if (seen_max != saturate(model_lat_max, 65535)) begin
+      fail($sformatf("latency max %0d, expected %0d", seen_max, model_lat_max));
+    end
+  endfunction
+
   function automatic logic work_pending();
     logic busy;
     busy = ar_pending.size() != 0 || aw_pending.size() != 0 || w_pending.size() != 0
@@ -424,7 +554,10 @@ module tb_fy_port;
   assign aw_valid = aw_valid_q || (first_aw && arst_n);
 
   always @(posedge aclk) begin
+    aclk_cycle++;
     if (!arst_n) begin
+      model_counters_reset();
+      if (stats != '0) fail("counters not cleared by the port reset");
       ar_valid_q <= 1'b0;
       aw_valid_q <= 1'b0;
       w_valid <= 1'b0;
@@ -455,6 +588,14 @@ module tb_fy_port;
     end else begin
       logic progress;
       progress = 1'b0;
+      if (stats_clear) begin
+        taken_rd_bytes += stats.rd_bytes;
+        taken_wr_bytes += stats.wr_bytes;
+        taken_lat_sum += stats.lat_sum;
+        taken_lat_count += stats.lat_count;
+        if (stats.lat_max > taken_lat_max) taken_lat_max = stats.lat_max;
+        n_clears++;
+      end
       down_cycles = (!cresetn || !crst_n || !ctrl_ready) ? down_cycles + 1 : 0;
 
       if (ReadOnly && (aw_ready || w_ready || b_valid))
@@ -479,6 +620,7 @@ module tb_fy_port;
         if (old_inflight != 0) fail("AR accepted before the reads of a port reset drained");
         t.accepted  = 1'b1;
         t.reset_hit = down_cycles != 0;
+        model_ar(t);
         rd_by_id[t.id].push_back(t);
         begin
           int unsigned open;
@@ -540,6 +682,7 @@ module tb_fy_port;
       if (w_valid && w_ready) begin
         progress = 1'b1;
         if (!w_pending[0].accepted) fail("W accepted before its AW");
+        model_wr_bytes += 1 << w_pending[0].size;
         if (old_inflight != 0) fail("W accepted before the reads of a port reset drained");
         w_pending[0].beats_done++;
         if (w_pending[0].beats_done > w_pending[0].len) void'(w_pending.pop_front());
@@ -563,6 +706,7 @@ module tb_fy_port;
         if (rd_by_id[r.id].size() == 0) fail($sformatf("R beat for ID %0d with no read", r.id));
         t = rd_by_id[r.id][0];
         k = t.beats_done;
+        model_r(t, r.last);
         if (last_r_open && last_r_id != int'(r.id)) n_interleave++;
         if (r.last != (k == t.len))
           fail($sformatf("RLAST %0b on beat %0d of %0d", r.last, k, t.len));
@@ -597,7 +741,7 @@ module tb_fy_port;
           void'(rd_by_id[r.id].pop_front());
         end
       end
-      r_ready <= chance(r_ready_percent);
+      r_ready <= !r_hold && chance(r_ready_percent);
 
       // B
       if (b_valid && b_ready) begin
@@ -641,7 +785,7 @@ module tb_fy_port;
       force_issue = 1'b0;
 
       // WATCHDOG
-      if (progress || !work_pending()) begin
+      if (progress || !work_pending() || r_hold) begin
         stall = 0;
       end else if (++stall > StallCycles) begin
         fail("watchdog: no AXI handshake while work is pending");
@@ -836,6 +980,7 @@ module tb_fy_port;
     wait_aclk(200);
     if (!idle) fail("idle_o low after traffic drained");
     if (active) fail("active_o high after traffic drained");
+    check_counters();
     rd_expect.delete();
     wr_expect.delete();
     wr_cursor = 0;
@@ -943,6 +1088,8 @@ module tb_fy_port;
     cclk_period = cclk_period & ~32'd3;
     port_deadline = 8'($urandom);
     cfg = make_cfg(1'b0, port_deadline);
+    // A general port must ignore RT_LIMIT, so it gets one smaller than most bursts.
+    acfg.rt_limit = ReadOnly ? RT_LIMIT_W'(511) : RT_LIMIT_W'($urandom_range(15));
     $display("seed %0d cclk period %0d ps", seed, cclk_period);
 
     // RESET
@@ -955,6 +1102,19 @@ module tb_fy_port;
     aresetn = 1'b1;
     cresetn = 1'b1;
     wait (ctrl_ready);
+
+    // COUNTER CLEARS
+    // Pulsed at random through the whole run, also across the resets.
+    fork
+      forever begin
+        wait_aclk($urandom_range(3000, 100));
+        #1;
+        stats_clear = 1'b1;
+        @(posedge aclk);
+        #1;
+        stats_clear = 1'b0;
+      end
+    join_none
 
     // RANDOM TRAFFIC
     id_range = 4;
@@ -999,6 +1159,56 @@ module tb_fy_port;
     if (max_reads != MAX_READS || (!ReadOnly && max_writes != MAX_WRITES)) begin
       fail($sformatf("limits not reached: %0d reads, %0d writes", max_reads, max_writes));
     end
+
+    // REAL-TIME LIMIT
+    if (ReadOnly) begin
+      // 64 reads of 16 beats against a limit of 160 with R held back: exactly
+      // ten are accepted and the eleventh waits.
+      acfg.rt_limit = RT_LIMIT_W'(160);
+      rt_len = 16;
+      rt_out_max = 0;
+      rt_reads_max = 0;
+      r_hold = 1'b1;
+      traffic(64);
+      wait_aclk(3000);
+      if (rt_out != 160 || rt_reads_max != 10 || !ar_valid) begin
+        fail($sformatf(
+             "RT_LIMIT 160: %0d beats and %0d reads accepted, AR waiting %0b",
+             rt_out,
+             rt_reads_max,
+             ar_valid
+             ));
+      end
+      r_hold = 1'b0;
+      wait_idle();
+      rt_len = 0;
+
+      // Random limits, with bursts no longer than the limit
+      for (int i = 0; i < 3; i++) begin
+        acfg.rt_limit = RT_LIMIT_W'($urandom_range(511, 16));
+        len_cap = acfg.rt_limit;
+        r_ready_percent = (i == 0) ? 10 : 70;
+        rt_out_max = 0;
+        traffic(PhaseTransactions / 2);
+        wait_idle();
+        $display("RT_LIMIT %0d: most beats out %0d", acfg.rt_limit, rt_out_max);
+      end
+      r_ready_percent = 70;
+      len_cap = 256;
+      acfg.rt_limit = RT_LIMIT_W'(511);
+    end
+
+    // LONG READ LATENCY
+    // R is held for more than 2^16 cycles, so LAT_MAX saturates and LAT_SUM
+    // takes the whole latency.
+    single_beat = 1'b1;
+    r_hold = 1'b1;
+    traffic(2);
+    wait_aclk(70000);
+    r_hold = 1'b0;
+    wait_idle();
+    single_beat = 1'b0;
+    if (n_long_latency == 0) fail("no read latency above 65535 cycles");
 
     // SLOW RESPONSE CHANNELS
     // The R and B crossings fill, so the back end must hold its output.
@@ -1059,12 +1269,15 @@ module tb_fy_port;
         n_port_resets, n_held_returns, n_ctrl_resets, n_first_cycle);
     $display("controller resets answered with cclk stopped %0d", n_flush_in_reset);
     $display("most outstanding reads %0d, writes %0d", max_reads, max_writes);
+    $display("counter checks %0d, clears %0d, reads over 65535 cycles %0d", n_counter_checks,
+             n_clears, n_long_latency);
     $display("streaming: %0d R beats and %0d W beats in %0d aclk cycles, cclk period %0d ps",
              stream_r_beats, stream_w_beats, stream_cycles, cclk_period);
 
     // The scenarios must have happened, or the run proves nothing.
     if (n_r_okay == 0 || n_r_region == 0 || n_r_flush == 0 || n_interleave == 0 || n_mixed == 0
-        || n_held_returns == 0 || n_flush_in_reset == 0) begin
+        || n_held_returns == 0 || n_flush_in_reset == 0 || n_clears == 0
+        || n_counter_checks == 0) begin
       fail("a scenario of the test did not occur");
     end
     if (!ReadOnly && (n_b_okay == 0 || n_b_slverr == 0 || n_b_flush == 0 || n_wr_admit == 0)) begin

@@ -36,6 +36,7 @@ module tb_fy_rdret;
   logic                           step_down;
   logic                           err_at_floor;
   logic         [           15:0] err_count;
+  logic         [           31:0] err_total;
 
   fy_rdret #(
       .DEPTH(DEPTH)
@@ -59,7 +60,8 @@ module tb_fy_rdret;
       .inflight_o    (inflight),
       .step_down_o   (step_down),
       .err_at_floor_o(err_at_floor),
-      .err_count_o   (err_count)
+      .err_count_o   (err_count),
+      .err_total_o   (err_total)
   );
 
   // ERRORS
@@ -129,6 +131,7 @@ module tb_fy_rdret;
   int unsigned  full_cycles = 0;
   int unsigned  resets_done = 0;
   int unsigned  checks = 0;
+  int unsigned  total_errors = 0;  // read errors since reset
 
   function automatic void model_reset();
     for (int i = 0; i < DEPTH; i++) begin
@@ -142,6 +145,7 @@ module tb_fy_rdret;
     window_excess = 1'b0;
     expect_step_down = 1'b0;
     floor = 1'b0;
+    total_errors = 0;
   endfunction
 
   function automatic int unsigned window_length();
@@ -203,6 +207,9 @@ module tb_fy_rdret;
     end
     if (int'(err_count) != window_errors) begin
       error($sformatf("error count %0d, expected %0d", err_count, window_errors));
+    end
+    if (err_total != total_errors) begin
+      error($sformatf("error total %0d, expected %0d", err_total, total_errors));
     end
     if (step_down !== expect_step_down) begin
       error($sformatf("step_down %b, expected %b", step_down, expect_step_down));
@@ -281,6 +288,7 @@ module tb_fy_rdret;
     expect_step_down = 1'b0;
     if (error_now) begin
       window_errors++;
+      total_errors++;
     end
     if ((window_errors > int'(cfg.err_thresh)) && !window_excess) begin
       window_excess = 1'b1;
@@ -370,7 +378,7 @@ module tb_fy_rdret;
       @(negedge clk);
       cycle++;
       if (done_valid || rearm_valid || rob_wr_valid || inflight || step_down || err_at_floor ||
-          (err_count != '0)) begin
+          (err_count != '0) || (err_total != '0)) begin
         error("outputs not cleared by reset");
       end
     end

@@ -4,7 +4,8 @@ UNIT_REGS_SEEDS ?= 1 2 3
 UNIT_REGS_PORTS ?= 4 3
 UNIT_REGS_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/common/fy_cdc_handshake.sv rtl/regs/fy_regs_pkg.sv rtl/regs/fy_regs_file.sv \
-	rtl/regs/fy_regs_cfg_cdc.sv rtl/regs/fy_regs_table_cdc.sv rtl/regs/fy_regs.sv
+	rtl/regs/fy_regs_cfg_cdc.sv rtl/regs/fy_regs_table_cdc.sv rtl/regs/fy_regs_port_cdc.sv \
+	rtl/regs/fy_regs.sv
 
 .PHONY: unit-regs lint-regs
 

@@ -27,53 +27,128 @@ module tb_fy_regs;
   end
 
   // RESETS
-  // Both resets fall at 1 ps so that every flop sees an asserting edge.
+  // Both resets fall at 1 ps so that every flop sees an asserting edge. The
+  // synchronizers start from random state, so their outputs are held high
+  // until then.
   logic presetn = 1'b1;
   logic cresetn = 1'b1;
+  logic reset_kick = 1'b1;
 
   initial begin
     #1;
     presetn = 1'b0;
     cresetn = 1'b0;
+    aresetn = '0;
+    reset_kick = 1'b0;
   end
   logic prst_n;
   logic crst_n;
+  logic prst_sync_n;
+  logic crst_sync_n;
+
+  assign prst_n = prst_sync_n || reset_kick;
+  assign crst_n = crst_sync_n || reset_kick;
 
   fy_reset_sync u_prst_sync (
       .clk_i (pclk),
       .rst_ni(presetn),
-      .rst_no(prst_n)
+      .rst_no(prst_sync_n)
   );
 
   fy_reset_sync u_crst_sync (
       .clk_i (cclk),
       .rst_ni(cresetn),
-      .rst_no(crst_n)
+      .rst_no(crst_sync_n)
   );
 
   // DUT
-  logic                        psel = 1'b0;
-  logic                        penable = 1'b0;
-  logic                        pwrite = 1'b0;
-  logic         [        11:0] paddr = '0;
-  logic         [        31:0] pwdata = '0;
-  logic         [         3:0] pstrb = '0;
-  logic         [        31:0] prdata;
-  logic                        pready;
-  logic                        pslverr;
-  logic                        irq;
-  logic                        wake;
-  ctrl_cfg_t                   cfg;
-  port_cfg_t    [NumPorts-1:0] port_cfg;
-  logic                        sw_cmd_valid;
-  sw_cmd_t                     sw_cmd;
-  logic                        table_req = 1'b0;
-  logic         [    SP_W-1:0] table_sp = '0;
-  logic                        table_valid;
-  timing_t                     table_timing;
-  mrw_table_t                  table_mrw;
-  ctrl_status_t                status = '0;
-  ctrl_event_t                 event_pulse = '0;
+  logic                           psel = 1'b0;
+  logic                           penable = 1'b0;
+  logic                           pwrite = 1'b0;
+  logic            [        11:0] paddr = '0;
+  logic            [        31:0] pwdata = '0;
+  logic            [         3:0] pstrb = '0;
+  logic            [        31:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+  logic                           irq;
+  logic                           wake;
+  ctrl_cfg_t                      cfg;
+  port_cfg_t       [NumPorts-1:0] port_cfg;
+  logic                           sw_cmd_valid;
+  sw_cmd_t                        sw_cmd;
+  logic                           table_req = 1'b0;
+  logic            [    SP_W-1:0] table_sp = '0;
+  logic                           table_valid;
+  timing_t                        table_timing;
+  mrw_table_t                     table_mrw;
+  ctrl_status_t                   status = '0;
+  ctrl_event_t                    event_pulse = '0;
+
+  // PORT CLOCKS AND COUNTERS
+  // Each port's counters stand in as a step count n, so a snapshot word can
+  // be told apart from a torn or zero one.
+  logic            [NumPorts-1:0] aclk = '0;
+  logic            [NumPorts-1:0] aresetn = '1;
+  logic            [NumPorts-1:0] arst_n;
+  port_stats_t     [NumPorts-1:0] port_stats;
+  logic            [NumPorts-1:0] stats_clear;
+  port_acfg_t      [NumPorts-1:0] port_acfg;
+  bit                             stats_run = 1'b0;
+  longint unsigned                stats_n          [NumPorts];
+  longint unsigned                stats_preset     [NumPorts];
+  bit                             stats_preset_req [NumPorts];
+  logic            [NumPorts-1:0] arst_sync_n;
+  port_stats_t                    clear_seen       [NumPorts];
+  int unsigned                    clear_count      [NumPorts];
+  int unsigned                    aclk_half        [NumPorts];
+
+  function automatic port_stats_t stats_of(input int unsigned p, input longint unsigned n);
+    port_stats_t v;
+    v.rd_bytes  = (64'(p + 1) << 48) | (64'(n) * 32);
+    v.wr_bytes  = 64'(n) * 64 + 5;
+    v.lat_sum   = 32'(n * 7);
+    v.lat_max   = 16'(n);
+    v.lat_count = 32'(n);
+    return v;
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_clock
+    initial begin
+      aclk_half[p] = 1100 + 700 * p;
+      forever begin
+        #(aclk_half[p]);
+        aclk[p] = ~aclk[p];
+      end
+    end
+
+    fy_reset_sync u_arst_sync (
+        .clk_i (aclk[p]),
+        .rst_ni(aresetn[p]),
+        .rst_no(arst_sync_n[p])
+    );
+
+    assign arst_n[p] = arst_sync_n[p] || reset_kick;
+
+    always @(posedge aclk[p] or negedge arst_n[p]) begin
+      if (!arst_n[p]) begin
+        stats_n[p] <= 0;
+      end else begin
+        if (stats_clear[p]) begin
+          clear_seen[p] = port_stats[p];
+          clear_count[p]++;
+          stats_n[p] <= stats_run ? 1 : 0;
+        end else if (stats_preset_req[p]) begin
+          stats_n[p] <= stats_preset[p];
+          stats_preset_req[p] = 1'b0;
+        end else begin
+          stats_n[p] <= stats_n[p] + (stats_run ? 1 : 0);
+        end
+      end
+    end
+
+    assign port_stats[p] = stats_of(p, stats_n[p]);
+  end
 
   fy_regs #(
       .NUM_PORTS (NumPorts),
@@ -105,7 +180,12 @@ module tb_fy_regs;
       .table_timing_o(table_timing),
       .table_mrw_o   (table_mrw),
       .status_i      (status),
-      .event_i       (event_pulse)
+      .event_i       (event_pulse),
+      .aclk_i        (aclk),
+      .arst_ni       (arst_n),
+      .port_stats_i  (port_stats),
+      .stats_clear_o (stats_clear),
+      .port_acfg_o   (port_acfg)
   );
 
   // CHECK COUNTS
@@ -123,12 +203,14 @@ module tb_fy_regs;
   // REGISTER MODEL
   // Written from the register table of the specification.
   logic [31:0] model[int unsigned];
+  port_stats_t counter_model[NumPorts];  // counter registers of the last snapshot
 
   function automatic bit is_port_word(input int unsigned addr, output int unsigned port,
                                       output int unsigned offset);
     port   = (addr - 32'h100) >> 7;
     offset = addr & 32'h7F;
-    return (addr >= 32'h100) && (addr < 32'h300) && ((offset <= 32'h10) || (offset >= 32'h40));
+    return (addr >= 32'h100) && (addr < 32'h300)
+        && ((offset <= 32'h10) || (offset >= 32'h20 && offset <= 32'h38) || (offset >= 32'h40));
   endfunction
 
   function automatic bit is_timing_word(input int unsigned addr, output int unsigned sp,
@@ -148,7 +230,7 @@ module tb_fy_regs;
   function automatic bit mapped(input int unsigned addr);
     int unsigned a;
     int unsigned b;
-    return (addr <= 32'h038) || is_port_word(
+    return (addr <= 32'h048) || is_port_word(
         addr, a, b
     ) || is_timing_word(
         addr, a, b
@@ -172,11 +254,14 @@ module tb_fy_regs;
       32'h02C: return 32'h0000_FFFF;
       32'h030: return 32'h00FF_FFFF;
       32'h034: return 32'hFFFF_00FF;
+      32'h03C: return 32'h0000_01FF;
+      32'h040: return 32'h0000_0002;
       default: ;
     endcase
     if (is_port_word(addr, a, b)) begin
       if (a >= NumPorts) return '0;
       case (b)
+        32'h20, 32'h24, 32'h28, 32'h2C, 32'h30, 32'h34, 32'h38: return '0;
         32'h00, 32'h04, 32'h0C: return 32'h0000_FFFF;
         32'h08: return 32'h0000_3FFF;
         32'h10: return 32'h0000_00FF;
@@ -204,6 +289,7 @@ module tb_fy_regs;
       32'h024: return 32'h0001_0000;
       32'h028: return 32'h0000_0010;
       32'h034: return 32'h1000_0000;
+      32'h03C: return 32'h0000_00A0;
       default: ;
     endcase
     if (is_port_word(addr, a, b)) begin
@@ -228,10 +314,13 @@ module tb_fy_regs;
       if (mapped(addr) && (rw_mask(addr) != 0)) model[addr] = reset_value(addr);
     end
     model[32'h00C] = '0;  // INT_STATUS
+    for (int unsigned p = 0; p < NumPorts; p++) counter_model[p] = '0;
   endfunction
 
   function automatic logic [31:0] model_read(input int unsigned addr);
     logic [31:0] value;
+    int unsigned port;
+    int unsigned offset;
     case (addr)
       32'h004: begin
         value = '0;
@@ -246,8 +335,23 @@ module tb_fy_regs;
       end
       32'h008: return '0;
       32'h038: return {status.err_count_ch1, status.err_count_ch0};
-      default: return model.exists(addr) ? model[addr] : '0;
+      32'h044: return status.err_total_ch0;
+      32'h048: return status.err_total_ch1;
+      default: ;
     endcase
+    if (is_port_word(addr, port, offset) && port < NumPorts) begin
+      case (offset)
+        32'h20:  return counter_model[port].rd_bytes[31:0];
+        32'h24:  return counter_model[port].rd_bytes[63:32];
+        32'h28:  return counter_model[port].wr_bytes[31:0];
+        32'h2C:  return counter_model[port].wr_bytes[63:32];
+        32'h30:  return counter_model[port].lat_sum;
+        32'h34:  return 32'(counter_model[port].lat_max);
+        32'h38:  return counter_model[port].lat_count;
+        default: ;
+      endcase
+    end
+    return model.exists(addr) ? model[addr] : '0;
   endfunction
 
   // Expected cclk view, decoded from the model words
@@ -388,6 +492,7 @@ module tb_fy_regs;
     apb_read(addr, data, err);
     check(err == !mapped(addr), $sformatf("read 0x%03x PSLVERR %0d", addr, err));
     if (addr == 32'h004) data[9] = 1'b0;  // CMD_PENDING is checked on its own
+    if (addr == 32'h040) data[31] = 1'b0;  // BUSY is checked on its own
     check(data == model_read(addr), $sformatf(
           "read 0x%03x = 0x%08x, expected 0x%08x", addr, data, model_read(addr)));
   endtask
@@ -456,9 +561,22 @@ module tb_fy_regs;
     end
     check(!wake, "wake_o stays high, a transfer never completes");
     repeat (4) @(posedge cclk);
+    waited = 0;
+    while (!acfg_matches() && waited < CopyTimeout) begin
+      @(posedge pclk);
+      waited++;
+    end
   endtask
 
+  function automatic bit acfg_matches();
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (!arst_n[p] || port_acfg[p].rt_limit != model[32'h03C][RT_LIMIT_W-1:0]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic check_cclk_view();
+    check(acfg_matches(), "aclk copy of RT_LIMIT differs from the register");
     check(cfg == model_cfg(), "cclk control copy differs from the registers");
     for (int unsigned p = 0; p < NumPorts; p++) begin
       check(port_cfg[p] == model_port(p), $sformatf("cclk copy of port %0d differs", p));
@@ -476,7 +594,7 @@ module tb_fy_regs;
 
   task automatic test_unmapped();
     int unsigned list[] = '{
-        32'h03C,
+        32'h04C,
         32'h0FC,
         32'h114,
         32'h13C,
@@ -508,7 +626,9 @@ module tb_fy_regs;
   task automatic test_random_access();
     int unsigned addr;
     for (int unsigned i = 0; i < RandomAccesses; i++) begin
-      do addr = $urandom_range(32'h6FF, 0) & ~32'h3; while (addr inside {32'h008, 32'h00C});
+      do
+      addr = $urandom_range(32'h6FF, 0) & ~32'h3;
+      while (addr inside {32'h008, 32'h00C, 32'h040});
       if ($urandom_range(1)) begin
         apb_write(addr, $urandom(), 4'($urandom_range(15)));
       end else begin
@@ -709,6 +829,252 @@ module tb_fy_regs;
     apb_check(32'h184);
   endtask
 
+  // COUNTER SNAPSHOTS
+  localparam int unsigned SnapshotTimeout = 400;  // pclk cycles
+
+  task automatic read_counters(input int unsigned p, output port_stats_t value);
+    logic        [31:0] word [7];
+    bit                 err;
+    int unsigned        base;
+    base = 32'h100 + 32'h80 * p + 32'h20;
+    for (int unsigned i = 0; i < 7; i++) begin
+      apb_read(base + 4 * i, word[i], err);
+      check(!err, $sformatf("counter read 0x%03x PSLVERR", base + 4 * i));
+    end
+    value.rd_bytes  = {word[1], word[0]};
+    value.wr_bytes  = {word[3], word[2]};
+    value.lat_sum   = word[4];
+    value.lat_max   = word[5][15:0];
+    value.lat_count = word[6];
+    check(word[5][31:16] == 0, "LAT_MAX upper bits set");
+  endtask
+
+  // Starts a snapshot and waits for BUSY to fall, which it must within the timeout.
+  task automatic snapshot(input bit clear, input bit at_edge = 1'b0);
+    logic        [31:0] data;
+    bit                 err;
+    int unsigned        waited;
+    if (at_edge) begin
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 12'h040;
+      pwdata  = {30'b0, clear, 1'b1};
+      pstrb   = 4'hF;
+      @(posedge pclk);
+      #1;
+      penable = 1'b1;
+      @(posedge pclk);
+      #1;
+      psel    = 1'b0;
+      penable = 1'b0;
+    end else begin
+      apb_write(32'h040, {30'b0, clear, 1'b1});
+    end
+    model[32'h040] = {30'b0, clear, 1'b0};
+    apb_read(32'h040, data, err);
+    check(data[31], "BUSY low right after a snapshot was started");
+    check(data[1] == clear && !data[0], $sformatf("COUNTER_CTRL reads 0x%08x", data));
+    waited = 0;
+    do begin
+      apb_read(32'h040, data, err);
+      waited++;
+    end while (data[31] && waited < SnapshotTimeout);
+    check(!data[31], "BUSY never falls after a snapshot");
+  endtask
+
+  // A snapshot word must be the count of one cycle, between the two bounds.
+  function automatic bit consistent(input int unsigned p, input port_stats_t value,
+                                    input longint unsigned low, input longint unsigned high);
+    longint unsigned n;
+    n = value.lat_count;
+    return (value == stats_of(p, n)) && (n >= low) && (n <= high);
+  endfunction
+
+  task automatic test_snapshot_quiet();
+    port_stats_t value;
+    int unsigned clears[NumPorts];
+    stats_run = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      stats_preset[p] = $urandom_range(100000, 1);
+      stats_preset_req[p] = 1'b1;
+      wait (!stats_preset_req[p]);
+    end
+    pclk_wait(4);
+    foreach (clears[p]) clears[p] = clear_count[p];
+    snapshot(1'b0);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      read_counters(p, value);
+      check(value == stats_of(p, stats_n[p]), $sformatf("port %0d snapshot differs", p));
+      check(clear_count[p] == clears[p], $sformatf("port %0d cleared without CLEAR", p));
+      counter_model[p] = value;
+    end
+    // With CLEAR the captured value is the one of the clearing cycle.
+    snapshot(1'b1);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      read_counters(p, value);
+      check(clear_count[p] == clears[p] + 1, $sformatf("port %0d not cleared once", p));
+      check(value == clear_seen[p], $sformatf("port %0d snapshot is not the cleared value", p));
+      check(stats_n[p] == 0, $sformatf("port %0d counters not cleared", p));
+      counter_model[p] = value;
+    end
+    for (int unsigned addr = 32'h100; addr < 32'h300; addr += 4) begin
+      if (mapped(addr)) apb_check(addr);
+    end
+    // Writes to the counter registers are ignored without an error.
+    apb_write(32'h120, 32'hFFFF_FFFF);
+    apb_check(32'h120);
+    apb_check(32'h040);
+  endtask
+
+  task automatic test_snapshot_running();
+    port_stats_t     value;
+    longint unsigned low   [NumPorts];
+    longint unsigned high  [NumPorts];
+    int unsigned     clears[NumPorts];
+    stats_run = 1'b1;
+    for (int unsigned round = 0; round < 20; round++) begin
+      bit clear;
+      clear = $urandom_range(1);
+      pclk_wait($urandom_range(30));
+      foreach (low[p]) begin
+        low[p] = stats_n[p];
+        clears[p] = clear_count[p];
+      end
+      snapshot(clear);
+      foreach (high[p]) high[p] = stats_n[p] + (clear ? 64'hFFFF_FFFF : 0);
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        read_counters(p, value);
+        if (clear) begin
+          check(clear_count[p] == clears[p] + 1, $sformatf("port %0d not cleared once", p));
+          check(value == clear_seen[p], $sformatf(
+                "port %0d snapshot is not the value at the clear", p));
+        end else begin
+          check(consistent(p, value, low[p], high[p]), $sformatf(
+                "port %0d snapshot n %0d outside %0d to %0d or torn",
+                p,
+                value.lat_count,
+                low[p],
+                high[p]
+                ));
+        end
+        counter_model[p] = value;
+      end
+    end
+    stats_run = 1'b0;
+  endtask
+
+  // A port reset while a snapshot waits: BUSY must fall, and the port answers
+  // with its counters or with zeros. The next snapshot starts in the first
+  // pclk cycle after the port leaves reset.
+  task automatic test_snapshot_port_reset();
+    port_stats_t value;
+    int unsigned victim;
+    stats_run = 1'b1;
+    for (int unsigned round = 0; round < 12; round++) begin
+      victim = $urandom_range(NumPorts - 1);
+      fork
+        snapshot($urandom_range(1));
+        begin
+          #($urandom_range(60000, 1));
+          aresetn[victim] = 1'b0;
+          #($urandom_range(4 * aclk_half[victim], 1));
+          aresetn[victim] = 1'b1;
+        end
+      join
+      wait (arst_n[victim]);
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        read_counters(p, value);
+        check(value == '0 || consistent(p, value, 0, 64'hFFFF_FFFF), $sformatf(
+              "port %0d snapshot across a port reset neither zero nor whole", p));
+        counter_model[p] = value;
+      end
+      pclk_wait($urandom_range(20));
+      #1;
+      aresetn[victim] = 1'b0;
+      #($urandom_range(4 * aclk_half[victim], 1));
+      aresetn[victim] = 1'b1;
+      @(posedge arst_n[victim]);
+      @(posedge pclk);
+      #1;
+      snapshot(1'b0, 1'b1);
+      read_counters(victim, value);
+      // The port still counts as in reset for the few pclk cycles its reset
+      // takes to cross, so zeros are a valid answer here.
+      check(value == '0 || consistent(victim, value, 0, 64'd100000), $sformatf(
+            "port %0d snapshot in the first cycle after its reset wrong", victim));
+      pclk_wait(20);
+      snapshot(1'b0);
+      read_counters(victim, value);
+      check(consistent(victim, value, 1, 64'd100000), $sformatf(
+            "port %0d snapshot after its reset wrong", victim));
+      counter_model[victim] = value;
+    end
+    // A port held in reset answers with zeros.
+    victim = $urandom_range(NumPorts - 1);
+    #1;
+    aresetn[victim] = 1'b0;
+    pclk_wait(3);
+    snapshot(1'b0);
+    read_counters(victim, value);
+    check(value == '0, "a port in reset did not answer with zeros");
+    counter_model[victim] = value;
+    aresetn[victim] = 1'b1;
+    wait (arst_n[victim]);
+    stats_run = 1'b0;
+    // RT_LIMIT reaches the port again after its reset.
+    wait_copied();
+    check_cclk_view();
+  endtask
+
+  // An APB reset in the middle of a snapshot clears BUSY and the counter
+  // registers, and a snapshot in the first cycle after it completes.
+  task automatic test_snapshot_apb_reset();
+    port_stats_t value;
+    stats_run = 1'b1;
+    apb_write(32'h040, 32'h0000_0001);
+    #($urandom_range(30000, 1));
+    presetn = 1'b0;
+    history_reset();
+    #(3 * 2 * pclk_half + 1);
+    presetn = 1'b1;
+    @(posedge prst_n);
+    #1;
+    snapshot(1'b0, 1'b1);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      read_counters(p, value);
+      check(consistent(p, value, 1, 64'hFFFF_FFFF), $sformatf(
+            "port %0d snapshot after the APB reset wrong", p));
+      counter_model[p] = value;
+    end
+    stats_run = 1'b0;
+    wait_copied();
+    check_cclk_view();
+  endtask
+
+  task automatic test_rt_limit_and_totals();
+    for (int unsigned i = 0; i < 6; i++) begin
+      apb_write(32'h03C, $urandom());
+      if (i % 2 == 1) pclk_wait($urandom_range(200));
+      else wait_copied();
+      apb_check(32'h03C);
+    end
+    wait_copied();
+    check_cclk_view();
+    for (int unsigned i = 0; i < 4; i++) begin
+      @(posedge cclk);
+      #1;
+      status.err_total_ch0 = $urandom();
+      status.err_total_ch1 = $urandom();
+      pclk_wait(40);
+      apb_check(32'h044);
+      apb_check(32'h048);
+    end
+    // Read-only words ignore writes.
+    apb_write(32'h044, 32'h1234_5678);
+    apb_check(32'h044);
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -719,7 +1085,8 @@ module tb_fy_regs;
     #(10001);
     presetn = 1'b1;
     cresetn = 1'b1;
-    wait (prst_n && crst_n);
+    aresetn = '1;
+    wait (prst_n && crst_n && (&arst_n));
     pclk_wait(2);
 
     $display("%0t: test_reset_values", $time);
@@ -736,6 +1103,14 @@ module tb_fy_regs;
     test_tables();
     $display("%0t: test_interrupts", $time);
     test_interrupts();
+    $display("%0t: test_rt_limit_and_totals", $time);
+    test_rt_limit_and_totals();
+    $display("%0t: test_snapshot_quiet", $time);
+    test_snapshot_quiet();
+    $display("%0t: test_snapshot_running", $time);
+    test_snapshot_running();
+    $display("%0t: test_snapshot_port_reset", $time);
+    test_snapshot_port_reset();
     $display("%0t: test_wake_with_stopped_clock", $time);
     test_wake_with_stopped_clock();
     cclk_half = 3125;  // SP1 rate for the reset tests
@@ -743,6 +1118,8 @@ module tb_fy_regs;
     test_apb_reset();
     $display("%0t: test_controller_reset", $time);
     test_controller_reset();
+    $display("%0t: test_snapshot_apb_reset", $time);
+    test_snapshot_apb_reset();
     cclk_half = 6250;
     $display("%0t: test_random_access", $time);
     test_random_access();
