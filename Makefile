@@ -69,7 +69,7 @@ elab-ram-macros:
 # Each test is a make target that fails on a failed check. A test listed in
 # KNOWN_FAILS still runs, and its failure is reported as KNOWN without failing
 # the run. Every entry stands in the known-issues list of the README.
-KNOWN_FAILS := top-reset-ctrl top-reset-apb top-hazard
+KNOWN_FAILS := top-reset-ctrl top-reset-apb
 
 define run_tests
 	@mkdir -p $(TEST_DIR)

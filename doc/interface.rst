@@ -149,7 +149,8 @@ The P3RT real-time port has the AR and R signals only, named ``rt_ar*`` and
 The real-time port accepts an AR only while the beats it has accepted and not
 yet returned, together with the new burst, stay within ``RT_LIMIT``. Its R
 channel returns at most one beat per cycle, so this bounds the time a new read
-waits behind reads already accepted.
+waits behind reads already accepted. A burst longer than ``RT_LIMIT`` is accepted
+once no beat of the port is outstanding.
 
 APB
 ~~~
@@ -577,7 +578,10 @@ A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
 left. An urgent entry is served ahead of row hits and of the write-drain
 watermarks. A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
-cycles turns the channel to writes until one write is issued. With
+cycles turns the channel to writes until one write is issued or a row opened
+for an urgent read waits for its column command. A row opened for an urgent
+entry stays open until that entry's column command, unless a refresh at its
+postpone limit needs the bank. With
 ``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
 and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
 admission, zero meaning none.
@@ -702,8 +706,9 @@ initialization, or when it belongs to the active set point after
      - COUNTER_CTRL
      - RW
      - [0] SNAPSHOT, write 1 to copy every port's counters into its counter
-       registers, reads 0, [1] CLEAR, the snapshot also clears the counters
-       (0), [31] BUSY, RO, a snapshot has not yet arrived from every port
+       registers, reads 0, ignored while BUSY, [1] CLEAR, the snapshot also
+       clears the counters (0), [31] BUSY, RO, a snapshot has not yet arrived
+       from every port. A port in reset answers with zeros
    * - 0x044
      - ERR_TOTAL0
      - RO

@@ -136,8 +136,10 @@ module fy_sched
         .pre_i        (on_row && (row.cmd == CMD_PRE)),
         .reserve_i    (row.reserve),
         .reserve_row_i(row.row),
+        .miss_i       (cand[b].miss),
         .rd_i         (on_col && !col.write),
         .wr_i         (on_col && col.write),
+        .col_idx_i    (col_idx),
         .refpb_i      (on_row && (row.cmd == CMD_REFPB)),
         .preab_i      (row.valid && (row.cmd == CMD_PREAB)),
         .state_o      (bank_state[b])

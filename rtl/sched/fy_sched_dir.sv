@@ -24,6 +24,7 @@ module fy_sched_dir
   logic        at_low;
   logic        to_write;
   logic        to_read;
+  logic        owner_waits;
 
   assign above_high = (write_count_i >= {1'b0, wr_high_i});
   assign at_low     = (write_count_i <= {1'b0, wr_low_i});
@@ -45,7 +46,7 @@ module fy_sched_dir
         wait_q <= wait_q + 1'b1;
       end
 
-      if (!write_q && to_write && overdue) begin
+      if (!write_q && !owner_waits && to_write && overdue) begin
         forced_q <= 1'b1;
       end else if (wr_issued_i || !write_q) begin
         forced_q <= 1'b0;
@@ -67,9 +68,18 @@ module fy_sched_dir
       (sum_i.read_eligible && !sum_i.urgent_write && !forced_q &&
        (sum_i.urgent_read || (at_low && !above_high && !sum_i.read_blocked)));
 
+  // OWNED ROWS
+  // A row opened for an urgent entry stays open until that entry's column
+  // command goes, so the phase follows the oldest such entry ahead of every
+  // rule above, the forced write phase included. Each owner is served in its
+  // own phase, and an owner that takes over is older, so the turns end.
+  assign owner_waits = sum_i.owner_read || sum_i.owner_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
+    end else if (owner_waits) begin
+      write_q <= sum_i.owner_write;
     end else if (write_q) begin
       write_q <= !to_read;
     end else begin
@@ -84,6 +94,9 @@ module fy_sched_dir
              rst_ni)
   `FY_ASSERT(a_leave_write_without_write, write_q && !sum_i.write_eligible |=> !write_q, clk_i,
              rst_ni)
+  `FY_ASSERT(a_one_owner_direction, !(sum_i.owner_read && sum_i.owner_write), clk_i, rst_ni)
+  `FY_ASSERT(a_owner_write_eligible, sum_i.owner_write |-> sum_i.write_eligible, clk_i, rst_ni)
+  `FY_COVER(c_owner_turn, (write_q != sum_i.owner_write) && owner_waits, clk_i, rst_ni)
   `FY_COVER(c_write_phase, !write_q ##1 write_q, clk_i, rst_ni)
   `FY_COVER(c_read_phase, write_q ##1 !write_q, clk_i, rst_ni)
 

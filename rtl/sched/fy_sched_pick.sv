@@ -123,8 +123,8 @@ module fy_sched_pick
       end
 
       cap_block[b] = hit[b].valid && !hit[b].urgent && cand_i[b].older_miss &&
-          (bank_i[b].streak >= hit[b].cap);
-      urgent_force[b] = cand_i[b].miss.valid && cand_i[b].miss.urgent && !hit[b].urgent;
+          (bank_i[b].streak >= hit[b].cap) && !bank_i[b].owned;
+      urgent_force[b] = cand_i[b].miss.urgent && !hit[b].urgent && !bank_i[b].owned;
       ref_lock[b] = ref_pending_i && ref_urgent_i && !ref_mask_q && (ref_bank_i == BANK_W'(b));
 
       col_ok[b] = hit[b].valid && (hit[b].write == dir_write_i) && bank_i[b].open &&

@@ -30,7 +30,7 @@ package fy_sched_pkg;
     sched_hit_t  second;
     sched_miss_t miss;
     logic        older_miss;     // a miss older than the first hit
-    logic        any_hit;
+    logic        any_hit;        // hit for this direction, or the row's owner
     logic        any_hit_other;  // hit for the other direction
     logic        any_entry;
     logic        oldest_hit;     // holds the oldest hit of the channel
@@ -45,6 +45,8 @@ package fy_sched_pkg;
     logic urgent_write;
     logic oldest_read_blocked;
     logic read_blocked;
+    logic owner_read;  // oldest owner of an open row is a read
+    logic owner_write;  // oldest owner of an open row is a write
   } sched_dir_sum_t;
 
   // BANK STATE
@@ -58,6 +60,9 @@ package fy_sched_pkg;
     logic                idle;          // open and untouched for the idle-close time
     logic                reserved;      // next ACT belongs to an urgent miss
     logic [ROW_W-1:0]    reserved_row;
+
+    logic                   owned;  // open row held for the urgent entry that opened it
+    logic [QUEUE_IDX_W-1:0] owner;
   } sched_bank_t;
 
   // CHANNEL READINESS

@@ -46,6 +46,7 @@ module fy_sched_stage1
   logic [DEPTH-1:0]             miss_any;
   logic [DEPTH-1:0]             current;
   logic [DEPTH-1:0]             read_waiting;
+  logic [DEPTH-1:0]             owns_row;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -59,6 +60,8 @@ module fy_sched_stage1
       miss[i] = pending[i] && !row_match[i] && current[i];
       miss_any[i] = pending[i] && !row_match[i];
       read_waiting[i] = entry_i[i].valid && !entry_i[i].write && !entry_i[i].issued;
+      owns_row[i] = pending[i] && row_match[i] && bank_i[entry_bank[i]].owned &&
+          (bank_i[entry_bank[i]].owner == QUEUE_IDX_W'(i));
     end
   end
 
@@ -91,18 +94,20 @@ module fy_sched_stage1
   logic [DEPTH-1:0] hit_oldest;
   logic [DEPTH-1:0] miss_oldest;
   logic [DEPTH-1:0] read_oldest;
+  logic [DEPTH-1:0] owner_oldest;
 
   always_comb begin
     logic [1:0] hit_local;
     for (int i = 0; i < DEPTH; i++) begin
-      hit_local      = any_many(ahead[i] & hit & same_bank[i]);
-      hit_first[i]   = hit[i] && !hit_local[0];
-      hit_second[i]  = hit[i] && hit_local[0] && !hit_local[1];
-      miss_first[i]  = miss_any[i] && !(|(miss_ahead[i] & miss_any & same_bank[i]));
-      older_miss[i]  = |(older_i[i] & miss & same_bank[i]);
-      hit_oldest[i]  = hit[i] && !(|(ahead[i] & hit));
-      miss_oldest[i] = miss[i] && !(|(ahead[i] & miss));
-      read_oldest[i] = read_waiting[i] && !(|(older_i[i] & read_waiting));
+      hit_local       = any_many(ahead[i] & hit & same_bank[i]);
+      hit_first[i]    = hit[i] && !hit_local[0];
+      hit_second[i]   = hit[i] && hit_local[0] && !hit_local[1];
+      miss_first[i]   = miss_any[i] && !(|(miss_ahead[i] & miss_any & same_bank[i]));
+      older_miss[i]   = |(older_i[i] & miss & same_bank[i]);
+      hit_oldest[i]   = hit[i] && !(|(ahead[i] & hit));
+      miss_oldest[i]  = miss[i] && !(|(ahead[i] & miss));
+      read_oldest[i]  = read_waiting[i] && !(|(older_i[i] & read_waiting));
+      owner_oldest[i] = owns_row[i] && !(|(older_i[i] & owns_row));
     end
   end
 
@@ -186,7 +191,9 @@ module fy_sched_stage1
       cand_d[b].first.cap = port_cfg_i[first_port].hit_cap;
       cand_d[b].second.cap = port_cfg_i[second_port].hit_cap;
       cand_d[b].older_miss = |(sel_first & older_miss);
-      cand_d[b].any_hit = |(hit & in_bank);
+      // The owner of the open row counts as a hit in either direction, so no
+      // queue or refresh PRE closes the row before its column command.
+      cand_d[b].any_hit = |((hit | owns_row) & in_bank);
       cand_d[b].any_hit_other = |(hit_other & in_bank);
       cand_d[b].any_entry = |in_bank;
       cand_d[b].oldest_hit = |(hit_oldest & in_bank);
@@ -211,6 +218,8 @@ module fy_sched_stage1
     dir_sum_d.urgent_write        = |(write_ready & urgent);
     dir_sum_d.read_blocked        = |(read_waiting & ~read_ready);
     dir_sum_d.oldest_read_blocked = |(read_oldest & ~read_ready);
+    dir_sum_d.owner_read          = |(owner_oldest & ~write_bits);
+    dir_sum_d.owner_write         = |(owner_oldest & write_bits);
   end
 
   // REGISTERS
@@ -234,10 +243,13 @@ module fy_sched_stage1
     `FY_ASSERT(a_second_differs,
                cand_o[b].second.valid |-> (cand_o[b].second.idx != cand_o[b].first.idx), clk_i,
                rst_ni)
+    `FY_ASSERT(a_miss_urgent_valid, cand_o[b].miss.urgent |-> cand_o[b].miss.valid, clk_i, rst_ni)
   end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_assert_entry
     `FY_ASSERT(a_age_irreflexive, entry_i[i].valid |-> !older_i[i][i], clk_i, rst_ni)
   end
+
+  `FY_ASSERT(a_one_oldest_owner, $onehot0(owner_oldest), clk_i, rst_ni)
 
 endmodule

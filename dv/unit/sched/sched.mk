@@ -7,6 +7,7 @@ UNIT_SCHED_RTL := rtl/common/fy_pkg.sv rtl/sched/fy_sched_pkg.sv rtl/sched/fy_sc
 UNIT_SCHED_RAND_SEEDS ?= 1 2 3
 UNIT_SCHED_MIX_SEEDS ?= 1 2 3 4 5 6 7 8
 UNIT_SCHED_RESET_SEEDS ?= 1 2 3
+UNIT_SCHED_ROWFIGHT_SEEDS ?= 1 2 3 4
 
 
 .PHONY: unit-sched lint-sched
@@ -23,7 +24,8 @@ lint-sched:
 
 # Each run must end with TEST PASSED. seq and rand fail below their
 # utilization targets, and b2b fails unless one bank takes column commands
-# on consecutive cycles.
+# on consecutive cycles. rowfight also fails unless urgent misses to two rows
+# of one bank were queued together.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2).log; \
 	$(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
@@ -40,3 +42,5 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; $(call unit_sched_run,b2b,1,+cycles=5000)
 	@set -e; for s in $(UNIT_SCHED_MIX_SEEDS); do $(call unit_sched_run,mix,$$s,+cycles=30000); done
 	@set -e; for s in $(UNIT_SCHED_RESET_SEEDS); do $(call unit_sched_run,reset,$$s,+cycles=20000); done
+	@set -e; for s in $(UNIT_SCHED_ROWFIGHT_SEEDS); do $(call unit_sched_run,rowfight,$$s,+cycles=20000); done
+	@set -e; $(call unit_sched_run,rowfight,5,+cycles=20000 +queue_wait=64)

@@ -113,6 +113,7 @@ module tb_fy_sched;
   longint      admitted;
   longint      rearmed;
   longint      same_bank_b2b;
+  longint      urgent_rivals;  // cycles with urgent misses to two rows of one bank
   int unsigned resets_done;
   int unsigned sequences_done;
 
@@ -182,6 +183,19 @@ module tb_fy_sched;
           request.addr = '{row: 16'h0123, bank: 2'd1, bg: 2'd2, col: COL_W'(k)};
           pending_requests.push_back(request);
         end
+      end else if (test_name == "rowfight") begin
+        // One bank, rows 40 to 45, 1 to 4 bursts, 60% reads. With a short
+        // queue wait most reads turn urgent as misses to different rows.
+        request.write = ($urandom_range(0, 99) < 40);
+        request.port = $urandom_range(0, MAX_PORTS - 1);
+        request.addr.bg = 2'd0;
+        request.addr.bank = 2'd1;
+        request.addr.row = ROW_W'($urandom_range(40, 45));
+        request.addr.col = COL_W'($urandom_range(0, 15) * 4);
+        for (int k = $urandom_range(1, 4); k > 0; k--) begin
+          pending_requests.push_back(request);
+          request.addr.col = request.addr.col + 1'b1;
+        end
       end else begin
         // 64-byte requests, two bursts in one row, 2:1 reads to writes.
         request.write = ($urandom_range(0, 2) == 0);
@@ -250,6 +264,20 @@ module tb_fy_sched;
   function automatic bit bank_has_entry(input int b);
     for (int i = 0; i < DEPTH; i++) begin
       if (q_valid[i] && int'(bank_index(q_addr[i].bg, q_addr[i].bank)) == b) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit urgent_rival_pair();
+    for (int i = 0; i < DEPTH; i++) begin
+      if (!q_valid[i] || !q_urgent[i] || q_issued[i] || q_deps[i] != 0) continue;
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (q_valid[j] && q_urgent[j] && !q_issued[j] && q_deps[j] == 0 &&
+            q_addr[j].bg == q_addr[i].bg && q_addr[j].bank == q_addr[i].bank &&
+            q_addr[j].row != q_addr[i].row) begin
+          return 1'b1;
+        end
+      end
     end
     return 1'b0;
   endfunction
@@ -753,6 +781,7 @@ module tb_fy_sched;
     for (int i = 0; i < DEPTH; i++) begin
       q_urgent[i] = q_valid[i] && urgent_next[i];
     end
+    if (urgent_rival_pair()) urgent_rivals++;
 
     // Admission, never into an entry that left this cycle
     refill();
@@ -1044,6 +1073,13 @@ module tb_fy_sched;
         end
         watchdog = 6000;
       end
+      "rowfight": begin
+        timing = (seed == 1) ? table_sp(0) : table_random();
+        rearm_pct = 5;
+        urgent_pct = 10;
+        cfg.queue_wait_bound = 16'd16;
+        cfg.idle_close = 8'd4;
+      end
       "reset": begin
         timing = table_random();
         rearm_pct = 5;
@@ -1070,6 +1106,7 @@ module tb_fy_sched;
       if ($value$plusargs("t_ccd_l=%d", value)) timing.t_ccd_l = 8'(value);
       if ($value$plusargs("t_ras=%d", value)) timing.t_ras = 8'(value);
       if ($value$plusargs("wr_low=%d", value)) cfg.wr_low = 6'(value);
+      if ($value$plusargs("queue_wait=%d", value)) cfg.queue_wait_bound = 16'(value);
       if ($value$plusargs("hit_cap=%d", value)) begin
         for (int p = 0; p < MAX_PORTS; p++) port_cfg[p].hit_cap = 6'(value);
       end
@@ -1165,6 +1202,10 @@ module tb_fy_sched;
       fail("no bank took column commands on consecutive cycles");
     end
     if (reset_on && resets_done == 0) fail("reset was not applied");
+    if (test_name == "rowfight") begin
+      $display("cycles with urgent misses to two rows of one bank %0d", urgent_rivals);
+      if (urgent_rivals == 0) fail("no urgent misses met on one bank");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
