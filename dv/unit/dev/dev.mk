@@ -14,6 +14,7 @@ UNIT_DEV_DEPS := $(UNIT_DEV_SOURCES) dv/tb/fy_dev_cfg.svh dv/tb/fy_device.svh \
 .PHONY: unit-dev
 
 $(UNIT_DEV_BIN): $(UNIT_DEV_DEPS)
+	@mkdir -p $(UNIT_DEV_DIR)/obj
 	$(VERILATOR) --binary --timing --assert --timescale 1ps/100fs \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_DEV_DIR)/obj --top-module fy_dev_unit_tb \
 	  +incdir+rtl/common +incdir+dv/tb +incdir+dv/unit/dev $(UNIT_DEV_SOURCES)

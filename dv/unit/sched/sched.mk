@@ -13,6 +13,7 @@ UNIT_SCHED_ROWFIGHT_SEEDS ?= 1 2 3 4
 .PHONY: unit-sched lint-sched
 
 $(UNIT_SCHED_BIN): $(UNIT_SCHED_RTL) rtl/common/fy_assert.svh dv/unit/sched/tb_fy_sched.sv
+	@mkdir -p $(UNIT_SCHED_DIR)/obj
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-WIDTH --build-jobs $(JOBS) -Mdir $(UNIT_SCHED_DIR)/obj --top-module tb_fy_sched \
 	  +incdir+rtl/common $(UNIT_SCHED_RTL) dv/unit/sched/tb_fy_sched.sv
