@@ -140,6 +140,7 @@ unit-common: $(UNIT_COMMON_BIN)
 
 # UNIT AND TOP BENCHES
 include dv/tb.mk
+include formal/formal.mk
 include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk dv/unit/regs/regs.mk dv/unit/fsw/fsw.mk
 
 # MODEL
