@@ -71,25 +71,28 @@ elab-ram-macros:
 # the run. Every entry stands in the known-issues list of the README.
 KNOWN_FAILS := top-reset-ctrl top-reset-apb
 
+# Tests run TEST_JOBS at a time. Each line of the results is written whole.
+TEST_JOBS ?= 4
+
 define run_tests
 	@mkdir -p $(TEST_DIR)
-	@for t in $(1); do \
+	@printf '%s\n' $(1) | xargs -P $(TEST_JOBS) -I{} sh -c '\
+	  t={}; \
 	  if $(MAKE) --no-print-directory $$t > $(TEST_DIR)/$$t.log 2>&1; then \
 	    echo "PASS $$t" | tee -a $(TEST_RESULTS); \
 	  elif echo " $(KNOWN_FAILS) " | grep -q " $$t "; then \
 	    echo "KNOWN $$t" | tee -a $(TEST_RESULTS); \
-	    tail -n 5 $(TEST_DIR)/$$t.log; \
 	  else \
 	    echo "FAIL $$t" | tee -a $(TEST_RESULTS); \
 	    tail -n 20 $(TEST_DIR)/$$t.log; \
-	  fi; \
-	done
+	  fi'
 endef
 
 unit-tests:
 	$(call run_tests,$(UNIT_TESTS))
 
-top-tests:
+# The top tests share one bench binary per variant, built first.
+top-tests: tb-build-p4 tb-build-p3rt
 	$(call run_tests,$(TOP_TESTS))
 
 test:
