@@ -27,7 +27,7 @@ Ordinary operation
      - high
      - The two slots of one cycle never address the same bank, and all-bank
        commands go only in a cycle with no column command.
-     - None yet
+     - ``make unit-sched`` (slot check of every command), the device model's slot rule in every top-level test
    * - R2
      - Queue R1(A), R2(B), W3(A) behind R1, W4(B) behind R2 at the high
        watermark: the write phase starts with no eligible write and the
@@ -36,7 +36,7 @@ Ordinary operation
      - high
      - The write phase ends at once when no write is eligible (free of
        dependencies), and stays while a read waits on a write not yet issued.
-     - None yet
+     - ``make top-hazard`` (the queue pattern), the write-phase assertions of the scheduler
    * - R3
      - R2(A) is admitted while W1(A) in entry 5 issues, links to entry 5 and
        misses its leave event. W3(A) later reuses entry 5, so R2 and W3 wait on
@@ -44,14 +44,14 @@ Ordinary operation
      - high
      - Dependency bits are cleared by leave events, and an entry leaving in
        the admission cycle is not matched.
-     - None yet
+     - ``make unit-mapq`` (test ``reuse``), ``make top-hazard``, ``make model``
    * - R4
      - W1 issues from entry 5 and frees it, W2 writes the write data buffer at
        entry 5 in the next cycle, and a late data read sends W2's data with
        W1's WR.
      - high
      - The write data buffer is read in the pick cycle into a data pipe.
-     - None yet
+     - ``make unit-sched`` (write data checked against its entry), ``make unit-mapq``, ``make model``
    * - R5
      - After an urgent miss forces PRE, the oldest-first row pick opens the
        old row again, over and over, and the real-time read misses its
@@ -59,13 +59,13 @@ Ordinary operation
      - medium
      - The row pick serves urgent entries first, and the ACT after a forced
        PRE belongs to the miss that forced it.
-     - None yet
+     - ``make unit-sched`` (test ``rowfight``), ``make top-hazard``
    * - R6
      - A narrow or FIXED read burst inside one 32-byte block costs one read
        round trip per beat when reads depend on reads.
      - low
      - Reads depend only on older writes, writes on every older entry.
-     - None yet
+     - ``make unit-mapq`` (dependency matrix compared bit for bit)
 
 Limits, errors and mode changes
 -------------------------------
@@ -87,7 +87,7 @@ Limits, errors and mode changes
      - The clock changes with both channels in self-refresh. The credit is
        settled before entry and carried after exit, and the device model
        pauses refresh deadlines in self-refresh.
-     - None yet
+     - ``make unit-refresh``, ``make formal`` (refresh bound), the device model's refresh deadline in ``make top-switch``
    * - R8
      - A controller reset alone after a step-down runs SP0 initialization
        while the clock and PHY are at SP2, and may talk to a device left in
@@ -96,14 +96,14 @@ Limits, errors and mode changes
      - Initialization brings the clock generator and the PHY to the boot set
        point by handshake, with a PHY initialize request that resets the
        device. Every handshake starts only with its acknowledge low.
-     - None yet
+     - ``make top-reset-ctrl``, which fails (known issue)
    * - R9
      - An APB reset alone, or an APB write racing an error step-down, tears
        the table that the controller clock reads during a switch.
      - high
      - The sequencer copies and locks the target tables before admission
        stops, and the switch reads only that copy.
-     - None yet
+     - ``make unit-regs`` (table lock), ``make unit-fsw``
    * - R10
      - With the display off, the real-time buffer level never reaches the
        prefetch watermark, so no switch ever happens.
@@ -117,7 +117,7 @@ Limits, errors and mode changes
      - medium
      - A controller reset initializes the device again, and all DRAM content
        is undefined afterwards.
-     - None yet
+     - ``make top-reset-ctrl``, which fails (known issue)
 
 Budgets
 -------
@@ -138,7 +138,7 @@ Budgets
      - high
      - Each port has a read request FIFO per channel and offers a request to
        each channel every cycle.
-     - None yet
+     - ``make top-perf-seq``
    * - R13
      - With the bank group at address bits [15:14] a stream is held to tCCD_L
        (0.5 per cycle), and aligned buffers share a bank because the hash used
@@ -146,7 +146,7 @@ Budgets
      - high
      - Bank group at [7:6], column bit 0 at [5] so a 64-byte request stays in
        one row, and the hash folds every row bit.
-     - None yet
+     - ``make top-perf-seq``, ``make top-perf-rand``
    * - R14
      - Issued reads hold their queue entries until their data returns, about
        20 entries at 0.9 reads per cycle and 22 cycles of latency.
@@ -154,14 +154,14 @@ Budgets
      - None to the structure, because keeping a read until its data is good
        makes retry safe. The PHY read latency is assumed to be 8 cycles or
        less at SP0, which leaves 34 or more entries to reorder.
-     - None yet
+     - ``make top-perf-seq``
    * - R15
      - The second scheduler stage does not fit 3.125 ns with a 48-way age
        selection, a 48:1 mux and the masking (about 2.8 ns).
      - medium
      - Stage one registers each bank's oldest eligible hit and miss, so stage
        two is a 16-way pick.
-     - None yet
+     - None yet (no timing run of the scheduler)
    * - R16
      - A real-time read of N beats ends at least N-1 cycles after its first
        beat, so a 256-beat read cannot meet 300 cycles.
@@ -189,7 +189,7 @@ Second review
      - high
      - A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes
        urgent, and an urgent read turns the direction.
-     - None yet
+     - ``make top-lone-read``
    * - R18
      - A controller reset arrives after AW and 6 of 16 W beats. The other 10
        beats are accepted after initialization as data of the next AW, so
@@ -198,7 +198,7 @@ Second review
      - W beats are accepted only for bursts whose AW was accepted. After a
        controller reset the rest of an interrupted burst is accepted and
        discarded before its SLVERR B.
-     - None yet
+     - ``make unit-port`` (controller reset with W discard), ``make top-reset-wbeats``, which fails (known issue)
    * - R19
      - A switch from SP2 to SP0 waits tXSR with the SP2 cycle count at
        320 MHz, so MRW reaches a device that is not ready.
@@ -206,7 +206,7 @@ Second review
      - The target timing table becomes active right after the clock generator
        acknowledge, before SRX. The device model checks tXSR in absolute
        time.
-     - None yet
+     - ``make unit-dev`` (tXSR in absolute time), ``make unit-fsw`` (table active before SRX)
    * - R20
      - With cclk stopped in self-refresh and the ports idle, a software
        command or a controller reset cannot reach the cclk side, because the
@@ -222,11 +222,11 @@ Second review
      - medium
      - Urgency raises a general port only while it is within budget, and the
        real-time port always.
-     - None yet
+     - ``make unit-qos`` (class order of every grant)
    * - R22
      - The real-time port accepts 64 reads of 16 beats, and the last one waits
        behind about 1,000 beats, far past 300 cycles.
      - medium
      - The real-time port accepts an AR only while its accepted and not yet
        returned beats stay within ``RT_LIMIT``.
-     - None yet
+     - ``make unit-port`` (64 reads of 16 beats against a limit of 160)

@@ -9,6 +9,8 @@ module fy_tb_clkgen (
   localparam logic [1:0] BootSp = 2'd2;
 
   int unsigned lock_ns = 200;  // request to acknowledge of a rate change
+  bit gate_in_lock = 1'b0;  // hold cclk low while locking
+  bit lock_gated = 1'b0;
   int unsigned changes = 0;  // rate changes completed
   int unsigned stops = 0;  // times cclk was held low
   int unsigned protocol_errors = 0;
@@ -33,6 +35,11 @@ module fy_tb_clkgen (
     lock_ns = ns;
   endtask
 
+  initial begin
+    void'($value$plusargs("clk_lock_ns=%d", lock_ns));
+    gate_in_lock = $test$plusargs("clk_gate_lock");
+  end
+
   // CLOCK
   // Rate changes and stops are applied only at the end of a low phase, so no
   // phase is ever shorter than the faster of the two half periods.
@@ -47,6 +54,12 @@ module fy_tb_clkgen (
       #(half_period(clk_if.cur_sp));
       clk_if.cclk = 1'b0;
       // verilator lint_on ZERODLY
+
+      if (lock_gated) begin
+        clk_if.running = 1'b0;
+        wait (!lock_gated);
+        clk_if.running = 1'b1;
+      end
 
       if (switch_pending) begin
         clk_if.cur_sp  = target_sp;
@@ -80,11 +93,13 @@ module fy_tb_clkgen (
       handshake_open = 1'b1;
 
       if (!stop_seen) begin
+        lock_gated = gate_in_lock;
         // verilator lint_off ZERODLY
         #(real'(lock_ns) * 1ns);
         // verilator lint_on ZERODLY
         target_sp = sp_seen;
         switch_pending = 1'b1;
+        lock_gated = 1'b0;
         @(switched);
 
         // one whole period at the new rate

@@ -12,4 +12,6 @@ package fy_tb_pkg;
   `include "fy_apb_master.svh"
   `include "fy_tb_env.svh"
   `include "fy_tests.svh"
+  `include "fy_tests_perf.svh"
+  `include "fy_tests_switch.svh"
 endpackage

@@ -699,6 +699,6 @@ function automatic fy_test fy_make_test(string name, fy_tb_env env);
       reset_apb = new(env);
       return reset_apb;
     end
-    default: return null;
+    default: return fy_make_perf_test(name, env);
   endcase
 endfunction

@@ -420,11 +420,13 @@ module fy_fsw
         if (inj_all) begin
           self_refresh_d = 1'b1;
           ref_settle_d   = 1'b0;
-          phy_raise      = !sr_mode_q && phy_released;
+          // The request rises a cycle later, because the SRE leaves the
+          // scheduler one cycle after its ready and the PHY takes no command
+          // during the handshake.
           if (sr_mode_q) begin
             state_d = S_SR_STOP;
           end else begin
-            state_d = phy_released ? S_PHY_ACK : S_PHY_RAISE;
+            state_d = S_PHY_RAISE;
           end
         end
       end

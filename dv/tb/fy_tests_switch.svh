@@ -1,0 +1,461 @@
+// SWITCHES UNDER RANDOM TRAFFIC
+// Every pair of set points in both directions, twice in hold mode and twice
+// in drain mode, with random traffic on all ports running through each
+// switch. The overhead of each switch is measured at the PHY and handshake
+// ports by the monitor.
+class fy_test_switch extends fy_test_perf;
+  int overhead_limit = 96;
+  int rounds = 2;
+  logic [AXI_ADDR_W-1:0] pages[$];
+  bit traffic_done;
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 1000;
+  endfunction
+
+  task background();
+    traffic_done = 0;
+    stop_traffic = 0;
+    fork
+      begin
+        random_traffic(pages, 1000000, 60, 8);
+        traffic_done = 1;
+      end
+    join_none
+  endtask
+
+  task end_background();
+    stop_traffic = 1;
+    wait (traffic_done);
+    env.wait_all_idle();
+  endtask
+
+  task set_drain(bit drain);
+    env.set_ctrl(drain ? (env.ctrl_value | CTRL_DRAIN_MODE) : (env.ctrl_value & ~CTRL_DRAIN_MODE));
+  endtask
+
+  // Worst and mean overhead of the measured switches of one mode.
+  function void summarize(string name, bit drain);
+    int worst;
+    int worst_from_cmd;
+    real sum;
+    int n;
+    worst = 0;
+    worst_from_cmd = 0;
+    sum = 0;
+    n = 0;
+    foreach (mon.done_records[k]) begin
+      if (mon.done_records[k].drain != drain) continue;
+      n++;
+      sum += mon.done_records[k].overhead;
+      if (mon.done_records[k].overhead > worst) worst = int'(mon.done_records[k].overhead);
+      if (mon.done_records[k].from_cmd > worst_from_cmd) begin
+        worst_from_cmd = int'(mon.done_records[k].from_cmd);
+      end
+    end
+    figure(name, $sformatf(
+           "%s mode: %0d switches measured, overhead worst %0d, mean %0.1f cycles (limit %0d), worst %0d counted from the CMD write",
+           drain ? "drain" : "hold", n, worst, n > 0 ? sum / n : 0.0, overhead_limit,
+           worst_from_cmd));
+    if (n == 0) fy_tb_log::error(name, $sformatf("no %s-mode switch measured", drain ? "drain" : "hold"));
+    if (worst > overhead_limit) begin
+      fy_tb_log::error(name, $sformatf(
+                       "%s-mode switch overhead %0d cycles above %0d", drain ? "drain" : "hold",
+                       worst, overhead_limit));
+    end
+  endfunction
+
+  // Switches to sp with the meter armed, and reports the record.
+  task measured_switch(string name, int sp);
+    int seen;
+    seen = mon.done_records.size();
+    switch_to(sp, 1);
+    // The record closes at the first column command at the new set point.
+    for (int k = 0; k < 400 && mon.done_records.size() == seen; k++) #100ns;
+    if (mon.done_records.size() == seen) begin
+      fy_tb_log::info(name, $sformatf(
+                      "switch to SP%0d not measured: no RD or WR within 40 us of its end", sp));
+      mon.current = null;
+    end else begin
+      fy_tb_log::info(name, mon.done_records[$].describe());
+    end
+  endtask
+
+  virtual task body();
+    int sp_order[$];
+    for (int row = 0; row < 2; row++) begin
+      for (int bank = 0; bank < 4; bank++) begin
+        for (int column = 0; column < 4; column++) begin
+          pages.push_back({16'(row * 7 + 2), 2'(bank), 2'(column), 12'h000});
+        end
+      end
+    end
+    env.bringup();
+    start_monitor();
+    foreach (pages[k]) env.fill(pages[k], 4096);
+    background();
+    sp_order = '{1, 2, 0, 2, 1, 0};
+    for (int drain = 0; drain < 2; drain++) begin
+      set_drain(1'(drain));
+      for (int round = 0; round < rounds; round++) begin
+        foreach (sp_order[k]) begin
+          #(fy_urand_range(1000, 4000) * 1ns);
+          measured_switch("switch", sp_order[k]);
+        end
+      end
+    end
+    end_background();
+    summarize("switch", 0);
+    summarize("switch", 1);
+  endtask
+endclass
+
+// SWITCH UNDER A WRITE FLOOD
+// All ports write 2 KB bursts to channel 0 at rows spread over every bank,
+// which keeps the write queue above its high watermark and lets refresh fall
+// behind, and a switch is requested in each mode with the flood running.
+// Neither state can be read from the ports, so the state reached is
+// estimated and printed: refreshes owed from elapsed time against REFpb and
+// REFab issued, and write beats accepted on channel 0 but not yet written.
+class fy_test_switch_loaded extends fy_test_switch;
+  logic [AXI_ADDR_W-1:0] flood_blocks[$];
+  fy_axi_txn flood_txns[$];  // W beats still to come
+  int unsigned flood_beats_done;  // W beats of the bursts dropped from flood_txns
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 200;
+  endfunction
+
+  // Channel-0 writes at random rows of every bank.
+  task flood(int port);
+    fork
+      begin
+        streams_running++;
+        while (!stop_streams) begin
+          while (env.master[port].pending() < 40 && !stop_streams) begin
+            fy_axi_txn txn;
+            txn = new();
+            txn.write = 1;
+            txn.id = AXI_ID_W'($urandom % 8);
+            // 64-byte pairs on channel 0 only: byte, col0, bg, channel 0,
+            // column, bank, row
+            txn.addr = {16'(16'h0800 + $urandom % 4), 2'($urandom), 5'($urandom), 1'b0,
+                        2'($urandom), 6'h0};
+            txn.len = 1;
+            txn.fill_payload(0);
+            if (flood_blocks.size() < 2048) flood_blocks.push_back(txn.addr);
+            flood_txns.push_back(txn);
+            env.master[port].submit(txn);
+          end
+          @(negedge env.axi_vif[port].aclk);
+        end
+        streams_running--;
+      end
+    join_none
+  endtask
+
+  task loaded_switch(bit drain, int sp);
+    int unsigned w_beats;
+    int unsigned wr_before;
+    real owed_cmd;
+    int seen;
+    set_drain(drain);
+    flood_txns.delete();
+    flood_beats_done = 0;
+    wr_before = env.device[0].n_wr;
+    for (int port = 0; port < env.num_ports; port++) flood(port);
+    wait_cycles(8000);
+
+    // Write beats the ports took for channel 0 that have no WR yet, an upper
+    // bound on the writes in the channel queue. The command waits, for up to
+    // 20000 cycles, until the backlog is past WR_HIGH with some margin.
+    for (int k = 0; k < 20000; k += 16) begin
+      fy_axi_txn open_txns[$];
+      w_beats = 0;
+      foreach (flood_txns[j]) begin
+        if (flood_txns[j].w_sent == flood_txns[j].beats()) begin
+          flood_beats_done += flood_txns[j].beats();
+        end else begin
+          open_txns.push_back(flood_txns[j]);
+          w_beats += flood_txns[j].w_sent;
+        end
+      end
+      flood_txns = open_txns;
+      w_beats = flood_beats_done + w_beats - (env.device[0].n_wr - wr_before);
+      if (w_beats >= 48) break;
+      wait_cycles(16);
+    end
+    owed_cmd = mon.owed(0);
+    seen = mon.done_records.size();
+    switch_to(sp, 1);
+    for (int k = 0; k < 400 && mon.done_records.size() == seen; k++) #100ns;
+    figure("switch-loaded", $sformatf(
+           "%s mode to SP%0d: refresh owed on channel 0 at the command %0.1f (most in the run %0.1f, limit 8), write beats taken by the ports and not yet written at the command %0d (WR_HIGH 32)",
+           drain ? "drain" : "hold", sp, owed_cmd, mon.owed_max[0], w_beats));
+    if (mon.done_records.size() == seen) begin
+      fy_tb_log::error("switch-loaded", "switch not measured");
+      mon.current = null;
+    end else begin
+      fy_tb_log::info("switch-loaded", mon.done_records[$].describe());
+    end
+    end_streams();
+  endtask
+
+  virtual task body();
+    fy_axi_txn txn;
+    env.bringup();
+    start_monitor();
+    ensure_sp0();
+    saturate_ports();
+    loaded_switch(0, 1);
+    loaded_switch(1, 0);
+    summarize("switch-loaded", 0);
+    summarize("switch-loaded", 1);
+
+    // Written blocks read back
+    foreach (flood_blocks[k]) begin
+      if (k % 8 != 0) continue;
+      txn = new();
+      txn.write = 0;
+      txn.addr = flood_blocks[k];
+      txn.len = 1;
+      env.master[k % env.num_ports].submit(txn);
+    end
+    env.wait_all_idle();
+  endtask
+endclass
+
+// READ ERROR AT A SWITCH
+// A single read is the only traffic, and a switch is requested while it is
+// in flight. The PHY returns reads 128 cycles after their RD, so the read is
+// still in flight when admission stops. The read's RD, and in the second half
+// its retry too, get rd_err. A case counts as reached when the first RD came
+// before the CMD write completed and its data after 64 more cycles, which
+// assumes admission stops within 64 cycles of the CMD write (about 25 are
+// seen). For those the retry must come before SRE in drain mode and after SRX
+// in hold mode. A single failure must return the data, a double one SLVERR.
+class fy_test_switch_rderr extends fy_test_switch;
+  int offsets = 12;
+  int unsigned latency = 128;
+  int unsigned stop_margin = 64;
+  int reached[2][3];  // [drain][failures]
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 20;
+  endfunction
+
+  task one_case(bit drain, int failures, int offset_ns, int case_index);
+    fy_axi_txn txn;
+    logic [AXI_ADDR_W-1:0] addr;
+    int ch;
+    int sp;
+    int target;
+    int rd_base;
+    int sre_base;
+    int srx_base;
+    int unsigned slverr_before;
+    longint first_rd;
+    longint retry_rd;
+    longint sre;
+    longint srx;
+    bit in_flight;
+    ch = case_index % 2;
+    addr = {16'h0900, 2'(case_index), 5'(case_index >> 2), 1'(ch), 2'(case_index), 1'b0, 5'h0};
+    env.write_block(0, addr, fy_random_data(), 6'h1);
+    env.wait_all_idle();
+    #300ns;
+    current_sp(sp);
+    target = (sp == 0) ? 1 : 0;
+    rd_base = mon.rd_cycles[ch].size();
+    sre_base = mon.sre_cycles[ch].size();
+    srx_base = mon.srx_cycles[ch].size();
+    slverr_before = env.sb.phy_slverr_seen;
+    for (int k = 1; k <= failures; k++) env.phy[ch].inject_error(k);
+    if (failures == 2) env.sb.phy_slverr_allowed++;
+    txn = new();
+    txn.write = 0;
+    txn.id = 6'h5;
+    txn.addr = addr;
+    txn.len = 0;
+    env.master[1].submit(txn);
+    #(offset_ns * 1ns);
+    switch_to(target);
+    env.master[1].wait_done(txn);
+    #300ns;
+
+    if (mon.rd_cycles[ch].size() - rd_base != 2 || mon.sre_cycles[ch].size() - sre_base != 1 ||
+        mon.srx_cycles[ch].size() - srx_base != 1) begin
+      fy_tb_log::error("switch-rderr", $sformatf(
+                       "case %0d: %0d RD, %0d SRE, %0d SRX on channel %0d, expected 2, 1, 1",
+                       case_index, mon.rd_cycles[ch].size() - rd_base,
+                       mon.sre_cycles[ch].size() - sre_base, mon.srx_cycles[ch].size() - srx_base,
+                       ch));
+      return;
+    end
+    first_rd = mon.rd_cycles[ch][rd_base];
+    retry_rd = mon.rd_cycles[ch][rd_base+1];
+    sre = mon.sre_cycles[ch][sre_base];
+    srx = mon.srx_cycles[ch][srx_base];
+    in_flight = first_rd < cmd_cycle && first_rd + latency > cmd_cycle + stop_margin;
+    if (in_flight) begin
+      reached[drain][failures]++;
+      if (drain && retry_rd > sre) begin
+        fy_tb_log::error("switch-rderr", $sformatf(
+                         "drain mode: retry RD at %0d after SRE at %0d", retry_rd, sre));
+      end
+      if (!drain && retry_rd < srx) begin
+        fy_tb_log::error("switch-rderr", $sformatf(
+                         "hold mode: retry RD at %0d before SRX at %0d", retry_rd, srx));
+      end
+    end
+    if (failures == 1 && (txn.rresp[0] != RESP_OKAY)) begin
+      fy_tb_log::error("switch-rderr", $sformatf("one failure gave RRESP %0d", txn.rresp[0]));
+    end
+    if (failures == 2 && env.sb.phy_slverr_seen - slverr_before != 1) begin
+      fy_tb_log::error("switch-rderr", $sformatf(
+                       "double failure gave %0d SLVERR beats", env.sb.phy_slverr_seen - slverr_before));
+    end
+    fy_tb_log::info("switch-rderr", $sformatf(
+                    "%s, %0d failures, CMD %0d ns after AR: RD %0d, CMD done %0d, retry %0d, SRE %0d, SRX %0d, RRESP %0d%s",
+                    drain ? "drain" : "hold", failures, offset_ns, first_rd, cmd_cycle, retry_rd,
+                    sre, srx, txn.rresp[0], in_flight ? ", in flight at the switch" : ""));
+  endtask
+
+  virtual task body();
+    int case_index;
+    env.dev_cfg.rd_latency = latency;
+    env.bringup();
+    start_monitor();
+    case_index = 0;
+    for (int drain = 0; drain < 2; drain++) begin
+      set_drain(1'(drain));
+      for (int failures = 1; failures <= 2; failures++) begin
+        for (int k = 0; k < offsets; k++) begin
+          one_case(1'(drain), failures, 20 + 15 * k, case_index);
+          case_index++;
+        end
+        figure("switch-rderr", $sformatf(
+               "%s mode, %0d failures: %0d of %0d reads in flight when the switch began",
+               drain ? "drain" : "hold", failures, reached[drain][failures], offsets));
+        if (reached[drain][failures] == 0) begin
+          fy_tb_log::error("switch-rderr", $sformatf(
+                           "%s mode, %0d failures: no read was in flight at a switch",
+                           drain ? "drain" : "hold", failures));
+        end
+      end
+    end
+  endtask
+endclass
+
+// PORT TRAFFIC WHILE CCLK IS STOPPED
+// The clock generator holds cclk low while it locks (+clk_gate_lock with a
+// long +clk_lock_ns). Once the clock has stopped, every port is offered a
+// write and a read, which the ports must take into their buffers, and the
+// traffic completes after the switch.
+class fy_test_switch_clkstop extends fy_test_switch;
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 16;
+  endfunction
+
+  task one_switch(bit drain, int sp);
+    fy_axi_txn writes[MAX_PORTS];
+    fy_axi_txn reads[MAX_PORTS];
+    longint unsigned accepted_before[MAX_PORTS];
+    int unsigned accepted;
+    time waited;
+    realtime stopped_at;
+    realtime gap;
+    fy_axi_txn txn;
+    set_drain(drain);
+    fork
+      switch_to(sp, 1);
+      begin
+        waited = 0;
+        while (env.clk_vif.running !== 1'b0 && waited < 50us) begin
+          #10ns;
+          waited += 10ns;
+        end
+        stopped_at = $realtime;
+        if (env.clk_vif.running !== 1'b0) begin
+          fy_tb_log::error("switch-clkstop", "cclk did not stop during the switch");
+        end else begin
+          for (int port = 0; port < env.num_ports; port++) begin
+            env.write_block(port, {16'h0A00, 2'(port), 5'(sp), 1'(port), 2'(port), 1'b0, 5'h0},
+                            fy_random_data(), 6'h7, 0);
+            writes[port] = env.last_txn;
+            env.read_block(port, {16'h0A10, 2'(port), 5'(sp), 1'(port + 1), 2'(port), 1'b0, 5'h0},
+                           reads[port], 6'h8, 0);
+          end
+          wait (env.clk_vif.running === 1'b1);
+          gap = $realtime - stopped_at;
+          accepted = 0;
+          for (int port = 0; port < env.num_ports; port++) begin
+            if (writes[port].addr_done && writes[port].w_sent == 1) accepted++;
+            if (reads[port].addr_done) accepted++;
+          end
+          figure("switch-clkstop", $sformatf(
+                 "%s mode to SP%0d: cclk stopped for %0.0f ns after the traffic was offered, %0d of %0d AW+W and AR taken meanwhile",
+                 drain ? "drain" : "hold", sp, gap / 1ns, accepted, 2 * env.num_ports));
+          if (accepted != 2 * env.num_ports) begin
+            fy_tb_log::error("switch-clkstop", $sformatf(
+                             "%0d of %0d bursts accepted while cclk was stopped", accepted,
+                             2 * env.num_ports));
+          end
+        end
+      end
+    join
+    env.wait_all_idle();
+    for (int port = 0; port < env.num_ports; port++) begin
+      env.read_block((port + 1) % env.num_ports, writes[port].addr, txn, 6'h9);
+      if (txn.rdata[0] !== writes[port].wdata[0]) begin
+        fy_tb_log::error("switch-clkstop", $sformatf(
+                         "write of port %0d taken while cclk was stopped reads back wrong", port));
+      end
+    end
+  endtask
+
+  virtual task body();
+    env.bringup();
+    start_monitor();
+    for (int port = 0; port < env.num_ports; port++) begin
+      env.write_block(port, {16'h0A10, 2'(port), 5'(1), 1'(port + 1), 2'(port), 1'b0, 5'h0},
+                      fy_random_data());
+      env.write_block(port, {16'h0A10, 2'(port), 5'(0), 1'(port + 1), 2'(port), 1'b0, 5'h0},
+                      fy_random_data());
+    end
+    one_switch(0, 1);
+    one_switch(1, 0);
+    foreach (mon.done_records[k]) fy_tb_log::info("switch-clkstop", mon.done_records[k].describe());
+  endtask
+endclass
+
+// SWITCH TEST SELECTION
+function automatic fy_test fy_make_switch_test(string name, fy_tb_env env);
+  fy_test_switch switch_test;
+  fy_test_switch_loaded loaded;
+  fy_test_switch_rderr rderr;
+  fy_test_switch_clkstop clkstop;
+  case (name)
+    "switch": begin
+      switch_test = new(env);
+      return switch_test;
+    end
+    "switch-loaded": begin
+      loaded = new(env);
+      return loaded;
+    end
+    "switch-rderr": begin
+      rderr = new(env);
+      return rderr;
+    end
+    "switch-clkstop": begin
+      clkstop = new(env);
+      return clkstop;
+    end
+    default: return null;
+  endcase
+endfunction
