@@ -8,6 +8,7 @@ UNIT_SCHED_RAND_SEEDS ?= 1 2 3
 UNIT_SCHED_MIX_SEEDS ?= 1 2 3 4 5 6 7 8
 UNIT_SCHED_RESET_SEEDS ?= 1 2 3
 UNIT_SCHED_ROWFIGHT_SEEDS ?= 1 2 3 4
+UNIT_SCHED_REFRESET_SEEDS ?= 1 2 3
 
 
 .PHONY: unit-sched lint-sched
@@ -26,7 +27,9 @@ lint-sched:
 # Each run must end with TEST PASSED. seq and rand fail below their
 # utilization targets, and b2b fails unless one bank takes column commands
 # on consecutive cycles. rowfight also fails unless urgent misses to two rows
-# of one bank were queued together.
+# of one bank were queued together. prepare fails unless a bank with only
+# writes queued is opened before the read phase ends, and refreset unless a
+# refresh pending at reset release reaches the PHY in the second cycle.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2).log; \
 	$(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
@@ -45,3 +48,5 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; for s in $(UNIT_SCHED_RESET_SEEDS); do $(call unit_sched_run,reset,$$s,+cycles=20000); done
 	@set -e; for s in $(UNIT_SCHED_ROWFIGHT_SEEDS); do $(call unit_sched_run,rowfight,$$s,+cycles=20000); done
 	@set -e; $(call unit_sched_run,rowfight,5,+cycles=20000 +queue_wait=64)
+	@set -e; $(call unit_sched_run,prepare,1,+cycles=2000)
+	@set -e; for s in $(UNIT_SCHED_REFRESET_SEEDS); do $(call unit_sched_run,refreset,$$s,+cycles=20000); done

@@ -95,6 +95,8 @@ module tb_fy_sched;
   int unsigned admit_pct;  // cycles that offer a request, percent
   bit          sequencer_on;  // hold windows, switch and power-down sequences
   bit          reset_on;  // controller reset in mid-traffic
+  bit          directed;  // requests come from the test, not from refill
+  bit          ref_at_release;  // refresh pending as each reset ends
   longint      measure_from;
   longint      measure_to;
   real         util_target;
@@ -159,6 +161,7 @@ module tb_fy_sched;
   function automatic void refill();
     request_t request;
     longint unsigned byte_addr;
+    if (directed) return;
     while (pending_requests.size() < 8) begin
       request = '{write: 1'b0, port: 0, addr: '0, deadline: -1};
       if (test_name == "seq" || test_name == "seqrand") begin
@@ -606,6 +609,155 @@ module tb_fy_sched;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // REFRESH AT RESET RELEASE
+  // Nothing precedes a REFpb right after reset, so it is due in the first
+  // cycle out of reset. Refresh inputs go straight to stage two, and the
+  // REFpb reaches the PHY one cycle later through the command register.
+  bit          in_reset;
+  longint      release_cycle;  // first checker cycle with reset released
+  int          release_bank;
+  int unsigned release_refpbs;
+
+  function automatic void release_check();
+    int b;
+    if (!ref_at_release || release_cycle == NEVER) return;
+    if (cycle == release_cycle && !ref_done) begin
+      fail("no REFpb picked in the first cycle after reset");
+    end
+    if (cycle == release_cycle + 1) begin
+      b = int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank));
+      if (phy_cmd[0].cmd != CMD_REFPB || b != release_bank) begin
+        fail($sformatf(
+             "row slot carries %s to bank %0d, not REFpb to bank %0d, after reset",
+             phy_cmd[0].cmd.name(),
+             b,
+             release_bank
+             ));
+      end else begin
+        release_refpbs++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PREPARE ROUNDS
+  localparam int unsigned PREPARE_ROUNDS = 5;
+  localparam int unsigned PREPARE_READS = 24;
+  localparam int unsigned PREPARE_WRITES = 4;
+
+  int          prepare_read_bank;
+  int          prepare_write_bank;
+  longint      prepare_act;  // first ACT to the write bank
+  longint      prepare_last_rd;  // last RD to the read bank
+  longint      prepare_first_wr;
+  int unsigned prepare_rounds_done;
+
+  function automatic void prepare_watch();
+    int row_bank;
+    int col_bank;
+    if (prepare_write_bank < 0) return;
+    row_bank = int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank));
+    col_bank = int'(bank_index(phy_cmd[1].bg, phy_cmd[1].bank));
+    if (phy_cmd[0].cmd == CMD_ACT && row_bank == prepare_write_bank && prepare_act == NEVER) begin
+      prepare_act = cycle;
+    end
+    if (phy_cmd[1].cmd == CMD_RD && col_bank == prepare_read_bank) begin
+      prepare_last_rd = cycle;
+    end
+    if (phy_cmd[1].cmd == CMD_WR && col_bank == prepare_write_bank &&
+        prepare_first_wr == NEVER) begin
+      prepare_first_wr = cycle;
+    end
+  endfunction
+
+  function automatic dram_addr_t bank_address(input int b, input logic [ROW_W-1:0] row,
+                                              input int col);
+    return '{row: row, bank: BA_W'(b), bg: BG_W'(b >> BA_W), col: COL_W'(col)};
+  endfunction
+
+  // Reads to one closed bank and writes to a second closed bank, with write
+  // count and age far below the turn rules, so the channel stays in the read
+  // phase until the last RD is picked. The write bank must be opened inside
+  // that phase. Banks next in the refresh order are skipped, so a REFpb and
+  // its tRFCpb do not land on the two banks.
+  task automatic prepare_rounds();
+    bit                   used      [NUM_BANKS];
+    int                   candidates[        $];
+    request_t             request;
+    longint               start;
+    logic     [ROW_W-1:0] read_row;
+    logic     [ROW_W-1:0] write_row;
+
+    foreach (used[b]) used[b] = 1'b0;
+    wait (cycle >= 500);
+    for (int round = 0; round < PREPARE_ROUNDS; round++) begin
+      candidates = {};
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!used[b] && ((b - ref_next_bank + NUM_BANKS) % NUM_BANKS) >= 4) candidates.push_back(b);
+      end
+      if (candidates.size() < 2) begin
+        fail("no fresh bank pair left for a prepare round");
+        break;
+      end
+      candidates.shuffle();
+      used[candidates[0]] = 1'b1;
+      used[candidates[1]] = 1'b1;
+      read_row = ROW_W'($urandom);
+      write_row = ROW_W'($urandom);
+
+      prepare_read_bank = candidates[0];
+      prepare_write_bank = candidates[1];
+      prepare_act = NEVER;
+      prepare_last_rd = NEVER;
+      prepare_first_wr = NEVER;
+
+      // One read opens its bank before the writes arrive.
+      for (int k = 0; k < PREPARE_READS; k++) begin
+        request = '{
+            write: 1'b0,
+            port: k % MAX_PORTS,
+            addr: bank_address(prepare_read_bank, read_row, k),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+        if (k == 0) begin
+          for (int w = 0; w < PREPARE_WRITES; w++) begin
+            request = '{
+                write: 1'b1,
+                port: w % MAX_PORTS,
+                addr: bank_address(prepare_write_bank, write_row, w),
+                deadline: -1
+            };
+            pending_requests.push_back(request);
+          end
+        end
+      end
+
+      start = cycle;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      repeat (20) @(posedge clk);
+
+      $display(
+          "prepare round %0d: read bank %0d, write bank %0d, ACT %0d, last RD %0d, first WR %0d",
+          round, prepare_read_bank, prepare_write_bank, prepare_act, prepare_last_rd,
+          prepare_first_wr);
+      if (prepare_act == NEVER || prepare_last_rd == NEVER || prepare_first_wr == NEVER) begin
+        fail($sformatf("prepare round %0d did not complete", round));
+      end else if (prepare_act > prepare_last_rd) begin
+        fail($sformatf(
+             "write bank %0d opened at %0d, after the last read at %0d",
+             prepare_write_bank,
+             prepare_act,
+             prepare_last_rd
+             ));
+      end else begin
+        prepare_rounds_done++;
+      end
+      prepare_write_bank = -1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REFRESH MODEL
   int ref_credit;
   int ref_interval;
@@ -616,6 +768,13 @@ module tb_fy_sched;
     ref_credit    = 0;
     ref_interval  = 0;
     ref_next_bank = 0;
+  endfunction
+
+  // One REFpb owed to a random bank, kept through the reset.
+  function automatic void refresh_preset();
+    ref_credit    = 1;
+    ref_next_bank = $urandom_range(0, NUM_BANKS - 1);
+    release_bank  = ref_next_bank;
   endfunction
 
   function automatic void refresh_step();
@@ -1009,12 +1168,19 @@ module tb_fy_sched;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (in_reset) begin
+        in_reset = 1'b0;
+        release_cycle = cycle;
+      end
       check_phy();
+      release_check();
+      prepare_watch();
       refresh_step();
       queue_step();
       sequencer_step();
       cycle++;
     end else begin
+      in_reset = 1'b1;
       cycle++;
     end
     drive();
@@ -1038,6 +1204,8 @@ module tb_fy_sched;
     admit_pct            = 100;
     sequencer_on         = 1'b0;
     reset_on             = 1'b0;
+    directed             = 1'b0;
+    ref_at_release       = 1'b0;
     util_target          = 0.0;
     measure_from         = 2000;
     measure_to           = run_cycles;
@@ -1080,13 +1248,18 @@ module tb_fy_sched;
         cfg.queue_wait_bound = 16'd16;
         cfg.idle_close = 8'd4;
       end
-      "reset": begin
+      "reset", "refreset": begin
         timing = table_random();
         rearm_pct = 5;
         urgent_pct = 5;
         hazard_rows = 4;
         sequencer_on = 1'b1;
         reset_on = 1'b1;
+        ref_at_release = (test_name == "refreset");
+      end
+      "prepare": begin
+        directed = 1'b1;
+        measure_from = 0;
       end
       default: begin
         $fatal(1, "TEST FAILED: unknown test %s", test_name);
@@ -1133,6 +1306,12 @@ module tb_fy_sched;
     checker_clear();
     refresh_clear();
     reset_at = $urandom_range(run_cycles / 4, run_cycles / 2);
+    in_reset = 1'b0;
+    release_cycle = NEVER;
+    release_refpbs = 0;
+    prepare_write_bank = -1;
+    prepare_rounds_done = 0;
+    if (ref_at_release) refresh_preset();
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1145,6 +1324,7 @@ module tb_fy_sched;
       queue_clear();
       checker_clear();
       refresh_clear();
+      if (ref_at_release) refresh_preset();
       pending_requests.delete();
       served = admitted;
       hold_model = 1'b0;
@@ -1171,6 +1351,8 @@ module tb_fy_sched;
         end
       end
     end
+
+    if (test_name == "prepare") prepare_rounds();
 
     wait (cycle >= run_cycles);
 
@@ -1202,6 +1384,15 @@ module tb_fy_sched;
       fail("no bank took column commands on consecutive cycles");
     end
     if (reset_on && resets_done == 0) fail("reset was not applied");
+    if (ref_at_release) begin
+      $display("REFpb one cycle after the first cycle out of reset %0d of %0d", release_refpbs,
+               resets_done + 1);
+      if (release_refpbs != resets_done + 1) fail("a reset ended without its REFpb check");
+    end
+    if (test_name == "prepare") begin
+      $display("prepare rounds passed %0d of %0d", prepare_rounds_done, PREPARE_ROUNDS);
+      if (prepare_rounds_done != PREPARE_ROUNDS) fail("prepare rounds missing");
+    end
     if (test_name == "rowfight") begin
       $display("cycles with urgent misses to two rows of one bank %0d", urgent_rivals);
       if (urgent_rivals == 0) fail("no urgent misses met on one bank");
