@@ -69,6 +69,9 @@ elab-ram-macros:
 # Each test is a make target that fails on a failed check. A test listed in
 # KNOWN_FAILS still runs, and its failure is reported as KNOWN without failing
 # the run. Every entry stands in the known-issues list of the README.
+# Units whose table rows of dv/mutants/mutants.tsv run in CI.
+MUTANT_UNITS := port qos mapq sched refresh rdret
+
 KNOWN_FAILS := top-reset-ctrl top-reset-apb top-reset-wbeats
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
@@ -145,6 +148,7 @@ unit-common: $(UNIT_COMMON_BIN)
 include dv/tb.mk
 include dv/tb_perf.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk dv/unit/regs/regs.mk dv/unit/fsw/fsw.mk
 
 # MODEL

@@ -50,21 +50,81 @@ The specification is [doc/interface.rst](doc/interface.rst).
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang and, for the
-ordering models, Rumur.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GCC
+and, for the ordering models, Rumur.
 
 ```
 make lint test elab
 ```
 
-`make test` runs every unit and top-level test and ends with a line
-`N passed, N failed`. `make model` runs the Murphi ordering models (outside
-CI).
+`make test` runs every unit and top-level test, four at a time, and ends with
+a line `N passed, N failed`. A test in the known-issues list below still runs
+and is reported as KNOWN without failing the run.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both variants, the register header through GCC |
+| `make elab` | Yosys elaboration of both variants, no latch, loop, undriven or multiply driven net, RAM macro mapping |
+| `make test` | unit benches, testbench self-test, top-level tests on both variants |
+| `make formal` | SymbiYosys proofs of scheduler timing, refresh bound and queue hold |
+| `make mutants` | one-line deliberate test bugs of the mutant table, each on a copy |
+| `make model` | Murphi ordering models (outside CI) |
+| `make synth-unit UNIT=fy_qos` | one unit through ASAP7 synthesis and timing at 320 MHz |
+| `make synth`, `make pnr` | whole P4 synthesis, layout of the smaller units (outside CI) |
+
+The C register header is `sw/fy_lpddrc_regs.h`.
 
 ## Measured results
 
+Figures are from seed 1 of each named test, at SP0 with refresh on unless
+stated.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.98% and 99.98% | `make top-perf-seq` |
+| Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 63.0% and 62.9% | `make top-perf-rand` |
+| Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.6% (worst window) | `make top-isolation` |
+| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 23 worst, 16.7 mean over 12 switches | `make top-switch` |
+| Switch overhead, drain mode | at most 96 cycles | 25 worst, 16.5 mean over 12 switches | `make top-switch` |
+| Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 950 ps, fy_port 1203 ps, fy_rdret 1457 ps, fy_fsw 1465 ps, fy_regs 1178 ps | `make synth-unit` |
 
 ## Known issues
 
+Each line is a failing test, a missed or unmeasured target, or a feature not
+yet built, with its reason.
+
+- `make top-reset-ctrl` and `make top-reset-wbeats` fail: after a controller
+  reset alone the block does not initialize again, so the ports keep READY low
+  and the watchdog ends the run. The SLVERR completion of the outstanding
+  transactions before that point is correct.
+- `make top-reset-apb` fails: after an APB reset alone admission stays open
+  until software writes CTRL, where the specification closes it.
+- The P3RT latency target (every real-time read of up to 16 beats within 300
+  cycles under saturating traffic) has no test yet, so it is not measured.
+  P3RT runs only `top-p3rt-smoke` and `top-p3rt-random`.
+- The switch corner case with refresh postponed at its limit and writes above
+  the high watermark is not reached by the stimulus of `make
+  top-switch-loaded` (at most 5.1 of 8 refreshes owed).
+- `make synth` does not finish: the first scheduler stage (about 156,000
+  generic gates per channel) stays in abc for over 45 minutes, so there is no
+  cell count or slack for fy_sched or the whole P4 design. Layout (`make pnr`)
+  has not been run.
+- `make coverage` is not built, and `make formal` is not run in CI. The
+  scheduler timing proof is bounded at depth 24, and the refresh proof runs at
+  2 banks.
+- Review cases R10 (prefetch watermark wait), R16 (real-time budget) and R20
+  (wake from a stopped clock) have no test.
+- With programmed rates that add up to more than a channel, the weights
+  decide among ports within budget, and a 25% port with weight 1 against
+  aggressors of weight 8 got a quarter of its share in a unit probe.
+- Under a steady stream of urgent reads, writes wait until the queue fills.
+- At SP2, a run of error windows over the threshold raises
+  INT_STATUS.STEP_DOWN once, where the specification says once per window.
+- A power-down channel leaves power-down on a tREFIpb timer rather than on
+  the refresh credit.
+- A port reset asserts the reset of the cclk half of its FIFOs
+  asynchronously, so an admission in the same instant could take a torn
+  request. No simulation can show the window.
+- The reference model composes read data per byte, so it would accept a mix
+  of two overlapping writes within one 32-byte block.
