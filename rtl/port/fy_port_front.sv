@@ -151,13 +151,16 @@ module fy_port_front
   // REAL-TIME BEAT LIMIT
   // The headroom is registered, so ARLEN passes a single compare on its way
   // to ARREADY. Beats returned in the current cycle are credited one cycle
-  // later, which only makes the limit stricter.
+  // later, which only makes the limit stricter. A burst longer than the limit
+  // would never fit the headroom, so it is let through once the port has no
+  // beat out.
   if (READ_ONLY) begin : g_rt_limit
     localparam int unsigned RtBeatW = RT_LIMIT_W + 1;
 
     logic [RtBeatW-1:0] rt_beats_q;  // accepted and not yet returned
     logic [RtBeatW-1:0] rt_beats_d;
     logic [RtBeatW-1:0] rt_headroom_q;
+    logic               rt_empty_q;  // no beat out
     logic [RtBeatW-1:0] rt_new_beats;
     logic [RtBeatW-1:0] rt_limit;
     logic               r_fire;
@@ -165,21 +168,27 @@ module fy_port_front
     assign r_fire       = r_valid_q && r_ready_i;
     assign rt_limit     = RtBeatW'(rt_limit_i);
     assign rt_new_beats = RtBeatW'(ar_i.len) + RtBeatW'(1);
-    assign rt_room      = rt_new_beats <= rt_headroom_q;
+    assign rt_room      = (rt_new_beats <= rt_headroom_q) || rt_empty_q;
     assign rt_beats_d   = rt_beats_q + (ar_fire ? rt_new_beats : '0) - RtBeatW'(r_fire);
 
     always_ff @(posedge aclk_i or negedge arst_ni) begin
       if (!arst_ni) begin
         rt_beats_q    <= '0;
         rt_headroom_q <= '0;
+        rt_empty_q    <= 1'b1;
       end else begin
         rt_beats_q    <= rt_beats_d;
         rt_headroom_q <= (rt_limit > rt_beats_d) ? rt_limit - rt_beats_d : '0;
+        rt_empty_q    <= rt_beats_d == '0;
       end
     end
 
     `FY_ASSERT(a_rt_return_owned, r_fire |-> rt_beats_q != '0, aclk_i, arst_ni)
     `FY_ASSERT(a_rt_beats_bound, rt_beats_q < RtBeatW'(1 << RT_LIMIT_W), aclk_i, arst_ni)
+    `FY_ASSERT(a_rt_empty_matches, rt_empty_q == (rt_beats_q == '0), aclk_i, arst_ni)
+    `FY_ASSERT(a_rt_within_limit,
+               ar_fire && !rt_empty_q |-> rt_beats_q + rt_new_beats <= $past(rt_limit), aclk_i,
+               arst_ni)
   end else begin : g_no_rt_limit
     logic unused_rt_limit;
 

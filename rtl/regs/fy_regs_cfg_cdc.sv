@@ -69,15 +69,41 @@ module fy_regs_cfg_cdc #(
       .dst_data_o (dst_word)
   );
 
+  // SOURCE RESET SEEN IN CCLK
+  // The source cannot send while it is held in reset, so cclk watches the
+  // source reset itself. From the cycle it is seen, the reset values are
+  // shown and words from before the reset are dropped, until the first copy
+  // sent after the reset (marked fresh) arrives. That copy carries the reset
+  // values too unless software has written the group since.
+  logic src_up;
+  logic src_down_q;
+  logic loaded_q;
+  logic take;
+
+  fy_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_src_reset_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .d_i   (src_rst_ni),
+      .q_o   (src_up)
+  );
+
+  assign take = dst_valid && (!src_down_q || dst_word[WIDTH]);
+
   // DESTINATION SIDE
   // Reset values are shown until the first copy arrives after a cclk reset.
-  logic loaded_q;
-
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
     if (!dst_rst_ni) begin
-      loaded_q <= 1'b0;
-    end else if (dst_valid) begin
-      loaded_q <= 1'b1;
+      src_down_q <= 1'b0;
+      loaded_q   <= 1'b0;
+    end else if (!src_up) begin
+      src_down_q <= 1'b1;
+      loaded_q   <= 1'b0;
+    end else if (take) begin
+      src_down_q <= 1'b0;
+      loaded_q   <= 1'b1;
     end
   end
 
@@ -87,6 +113,8 @@ module fy_regs_cfg_cdc #(
   // ASSERTIONS
   `FY_ASSERT(a_write_marks_dirty, write_i || resend_i |=> dirty_q, src_clk_i, src_rst_ni)
   `FY_ASSERT(a_fresh_once, fresh_valid_o |=> !fresh_valid_o, dst_clk_i, dst_rst_ni)
+  `FY_ASSERT(a_reset_value_in_source_reset, !src_up |=> data_o == RESET_VALUE, dst_clk_i,
+             dst_rst_ni)
   `FY_ASSERT_KNOWN(a_data_known, data_o, dst_clk_i, dst_rst_ni)
 
 endmodule

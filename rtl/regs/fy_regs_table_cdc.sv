@@ -115,13 +115,21 @@ module fy_regs_table_cdc
   logic      served_q;
   logic      served_seq_q;
   logic      send_pending;
+  logic      copy_valid;
   logic      copy_ready;
   logic      copy_accept;
   logic      copy_inflight_q;
 
+  // No copy leaves in the cycle a lock message lands, so every copy is taken
+  // from the request state that pclk holds after that message.
   assign send_pending = desired_q.req && (!served_q || (served_seq_q != desired_q.seq));
-  assign copy_accept  = send_pending && !hold_i && copy_ready;
+  assign copy_valid   = send_pending && !hold_i && !lock_valid;
+  assign copy_accept  = copy_valid && copy_ready;
 
+  // The cclk sequence number restarts at zero after a cclk reset, so the first
+  // request after it can carry the number of the last one served before. The
+  // fresh message therefore clears the served state, or that request would
+  // never get its copy.
   always_ff @(posedge pclk_i or negedge prst_ni) begin
     if (!prst_ni) begin
       desired_q       <= '0;
@@ -132,7 +140,10 @@ module fy_regs_table_cdc
       if (lock_valid) begin
         desired_q <= lock_word.lock;
       end
-      if (copy_accept) begin
+      if (lock_valid && lock_word.fresh) begin
+        served_q     <= 1'b0;
+        served_seq_q <= 1'b0;
+      end else if (copy_accept) begin
         served_q     <= 1'b1;
         served_seq_q <= desired_q.seq;
       end
@@ -172,7 +183,7 @@ module fy_regs_table_cdc
   ) u_table_handshake (
       .src_clk_i  (pclk_i),
       .src_rst_ni (prst_ni),
-      .src_valid_i(send_pending && !hold_i),
+      .src_valid_i(copy_valid),
       .src_ready_o(copy_ready),
       .src_data_i (copy_word),
       .dst_clk_i  (cclk_i),

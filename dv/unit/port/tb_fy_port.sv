@@ -447,7 +447,8 @@ module tb_fy_port;
     int unsigned open;
     t.ar_cycle = aclk_cycle;
     if (ReadOnly) begin
-      if (rt_out + t.len + 1 > int'(acfg.rt_limit)) begin
+      // A burst over the limit is allowed only with no beat out.
+      if (rt_out + t.len + 1 > int'(acfg.rt_limit) && rt_out != 0) begin
         fail($sformatf(
              "AR of %0d beats accepted with %0d beats out, RT_LIMIT %0d",
              t.len + 1,
@@ -1195,7 +1196,40 @@ module tb_fy_port;
       end
       r_ready_percent = 70;
       len_cap = 256;
-      acfg.rt_limit = RT_LIMIT_W'(511);
+
+      // Bursts of 16 beats against a limit of 8 with R held back: the first
+      // is accepted with nothing out, and the next waits for its last beat.
+      acfg.rt_limit = RT_LIMIT_W'(8);
+      rt_len = 16;
+      rt_out_max = 0;
+      rt_reads_max = 0;
+      r_hold = 1'b1;
+      traffic(6);
+      wait_aclk(3000);
+      if (rt_out != 16 || rt_reads_max != 1 || !ar_valid) begin
+        fail($sformatf(
+             "RT_LIMIT 8: %0d beats and %0d reads accepted, AR waiting %0b",
+             rt_out,
+             rt_reads_max,
+             ar_valid
+             ));
+      end
+      r_hold = 1'b0;
+      wait_idle();
+      rt_len = 0;
+
+      // Small random limits, so that many bursts are longer than the limit
+      for (int i = 0; i < 2; i++) begin
+        acfg.rt_limit = RT_LIMIT_W'($urandom_range(12, i));
+        r_ready_percent = (i == 0) ? 10 : 70;
+        rt_out_max = 0;
+        traffic(PhaseTransactions / 4);
+        wait_idle();
+        $display("RT_LIMIT %0d: most beats out %0d", acfg.rt_limit, rt_out_max);
+        if (rt_out_max <= acfg.rt_limit) fail("no burst over the limit accepted");
+      end
+      r_ready_percent = 70;
+      acfg.rt_limit   = RT_LIMIT_W'(511);
     end
 
     // LONG READ LATENCY

@@ -829,6 +829,74 @@ module tb_fy_regs;
     apb_check(32'h184);
   endtask
 
+  // Waits until the cclk copies equal the registers, without relying on wake_o,
+  // which stays low when pclk does not know that cclk lost its copy.
+  task automatic wait_cclk_view();
+    int unsigned waited = 0;
+    while (waited < CopyTimeout && cfg != model_cfg()) begin
+      @(posedge pclk);
+      waited++;
+    end
+    wait_copied();
+  endtask
+
+  // Controller reset with no table request until the configuration is back,
+  // as the sequencer asks for a table only once INIT_EN has reached it. Each
+  // round makes exactly one request, so its sequence number equals that of
+  // the request served before the reset.
+  task automatic test_controller_reset_alone();
+    apb_write(32'h000, 32'h0000_0031);
+    apb_write(32'h100, 32'h0000_0123);
+    wait_copied();
+    check_cclk_view();
+    for (int unsigned round = 0; round < 4; round++) begin
+      #($urandom_range(20000, 2000));
+      cresetn = 1'b0;
+      #($urandom_range(100 * 2 * cclk_half, 2 * cclk_half));
+      cresetn = 1'b1;
+      @(posedge crst_n);
+      check(cfg == fy_regs_pkg::CTRL_CFG_RESET, "control copy not at reset value after cclk reset");
+      wait_cclk_view();
+      check_cclk_view();
+      table_copy(round % NUM_SP, 1'b1);
+    end
+  endtask
+
+  // The cclk copies must fall back to the reset values while presetn is still
+  // low, so admission closes without waiting for pclk to come out of reset.
+  task automatic test_apb_reset_closes_admission();
+    int unsigned waited;
+    apb_write(32'h000, 32'h0000_0031);
+    apb_write(32'h014, 32'h0000_1010);
+    apb_write(32'h104, 32'h0000_0077);
+    wait_copied();
+    check_cclk_view();
+    check(cfg.admit_en, "ADMIT_EN did not reach cclk");
+    #($urandom_range(9000, 1000));
+    presetn = 1'b0;
+    history_reset();
+    waited = 0;
+    while (waited < 8 && cfg != fy_regs_pkg::CTRL_CFG_RESET) begin
+      @(posedge cclk);
+      waited++;
+    end
+    check(cfg == fy_regs_pkg::CTRL_CFG_RESET,
+          "control copy not at reset value 8 cclk cycles into the APB reset");
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      check(port_cfg[p] == fy_regs_pkg::PORT_CFG_RESET, $sformatf(
+            "copy of port %0d not at reset value in the APB reset", p));
+    end
+    repeat (200) begin
+      @(posedge cclk);
+      check(!cfg.admit_en, "ADMIT_EN high in cclk while presetn is low");
+    end
+    presetn = 1'b1;
+    @(posedge prst_n);
+    apb_write(32'h000, 32'h0000_0031);
+    wait_copied();
+    check_cclk_view();
+  endtask
+
   // COUNTER SNAPSHOTS
   localparam int unsigned SnapshotTimeout = 400;  // pclk cycles
 
@@ -1118,6 +1186,10 @@ module tb_fy_regs;
     test_apb_reset();
     $display("%0t: test_controller_reset", $time);
     test_controller_reset();
+    $display("%0t: test_controller_reset_alone", $time);
+    test_controller_reset_alone();
+    $display("%0t: test_apb_reset_closes_admission", $time);
+    test_apb_reset_closes_admission();
     $display("%0t: test_snapshot_apb_reset", $time);
     test_snapshot_apb_reset();
     cclk_half = 6250;
