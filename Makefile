@@ -72,7 +72,7 @@ elab-ram-macros:
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := port qos mapq sched refresh rdret
 
-KNOWN_FAILS := top-reset-ctrl top-reset-apb top-reset-wbeats
+KNOWN_FAILS := top-reset-wbeats
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4

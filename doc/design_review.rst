@@ -96,7 +96,7 @@ Limits, errors and mode changes
      - Initialization brings the clock generator and the PHY to the boot set
        point by handshake, with a PHY initialize request that resets the
        device. Every handshake starts only with its acknowledge low.
-     - ``make top-reset-ctrl``, which fails (known issue)
+     - ``make top-reset-ctrl``
    * - R9
      - An APB reset alone, or an APB write racing an error step-down, tears
        the table that the controller clock reads during a switch.
@@ -117,7 +117,7 @@ Limits, errors and mode changes
      - medium
      - A controller reset initializes the device again, and all DRAM content
        is undefined afterwards.
-     - ``make top-reset-ctrl``, which fails (known issue)
+     - ``make top-reset-ctrl``
 
 Budgets
 -------

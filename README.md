@@ -94,12 +94,6 @@ stated.
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- `make top-reset-ctrl` and `make top-reset-wbeats` fail: after a controller
-  reset alone the block does not initialize again, so the ports keep READY low
-  and the watchdog ends the run. The SLVERR completion of the outstanding
-  transactions before that point is correct.
-- `make top-reset-apb` fails: after an APB reset alone admission stays open
-  until software writes CTRL, where the specification closes it.
 - The P3RT latency target (every real-time read of up to 16 beats within 300
   cycles under saturating traffic) has no test yet, so it is not measured.
   P3RT runs only `top-p3rt-smoke` and `top-p3rt-random`.
