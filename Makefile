@@ -70,9 +70,9 @@ elab-ram-macros:
 # KNOWN_FAILS still runs, and its failure is reported as KNOWN without failing
 # the run. Every entry stands in the known-issues list of the README.
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS := port qos mapq sched refresh rdret
+MUTANT_UNITS := port qos mapq sched refresh rdret regs
 
-KNOWN_FAILS := top-reset-wbeats
+KNOWN_FAILS :=
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4

@@ -198,7 +198,7 @@ Second review
      - W beats are accepted only for bursts whose AW was accepted. After a
        controller reset the rest of an interrupted burst is accepted and
        discarded before its SLVERR B.
-     - ``make unit-port`` (controller reset with W discard), ``make top-reset-wbeats``, which fails (known issue)
+     - ``make unit-port`` (controller reset with W discard), ``make top-reset-wbeats``
    * - R19
      - A switch from SP2 to SP0 waits tXSR with the SP2 cycle count at
        320 MHz, so MRW reaches a device that is not ready.

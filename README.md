@@ -44,7 +44,15 @@ points. The block ends at an abstract PHY command-and-data interface.
 - Per-bank refresh with eight postponed or pulled in.
 - Read retry on a PHY error flag and an error window that requests a step
   down.
-- APB4 registers with shadowed timing and MRW tables per set point.
+- One sequencer for initialization, frequency switches in hold or drain
+  mode (software command or error step-down), power-down per channel and
+  self-refresh with clock stop and wake.
+- APB4 registers with shadowed timing and MRW tables per set point, per-port
+  byte and read-latency counters read by snapshot, per-channel error counters
+  and an interrupt.
+- P3RT: a read-only real-time port whose ARUSER carries the deadline, a beat
+  limit on its accepted reads, reserved queue entries and a prefetch
+  watermark wait before a switch.
 
 The specification is [doc/interface.rst](doc/interface.rst).
 
@@ -104,6 +112,8 @@ yet built, with its reason.
   generic gates per channel) stays in abc for over 45 minutes, so there is no
   cell count or slack for fy_sched or the whole P4 design. Layout (`make pnr`)
   has not been run.
+- The mutant rows of fy_fsw (m01 to m05, m31) are not run in CI, because
+  m01, m02 and m03 survive `make unit-fsw` and have no killing test yet.
 - `make coverage` is not built, and `make formal` is not run in CI. The
   scheduler timing proof is bounded at depth 24, and the refresh proof runs at
   2 banks.
