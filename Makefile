@@ -70,7 +70,7 @@ elab-ram-macros:
 # KNOWN_FAILS still runs, and its failure is reported as KNOWN without failing
 # the run. Every entry stands in the known-issues list of the README.
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
-MUTANT_UNITS := port qos mapq sched refresh rdret regs
+MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
 KNOWN_FAILS :=
 

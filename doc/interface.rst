@@ -449,6 +449,8 @@ PHY interface is, on both channels together:
 
 A software command and an error step-down are served one at a time. A
 step-down takes precedence over a pending software command for a higher rate.
+A software switch to the step-down's target or lower is served instead, and
+the step-down is then dropped.
 
 The switch overhead is counted from step 1 (in drain mode, from the cycle the
 queues are empty) to the first RD or WR at the new set point. The programmed

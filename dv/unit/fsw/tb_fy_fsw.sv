@@ -421,6 +421,25 @@ module tb_fy_fsw;
     end
   end
 
+  // REQUEST LOGS
+  // Targets of the rate changes at the clock generator, and every PHY request.
+  typedef struct {
+    phy_req_e    kind;
+    int unsigned sp;
+  } phy_log_t;
+
+  int unsigned clk_change_log      [$];
+  phy_log_t    phy_log             [$];
+  logic        clk_req_seen = 1'b0;
+  logic        phy_req_seen = 1'b0;
+
+  always @(posedge cclk) begin
+    if (rst_n && clk_req && !clk_req_seen && !clk_stop) clk_change_log.push_back(clk_sp);
+    if (rst_n && phy_req[0] && !phy_req_seen) phy_log.push_back('{phy_req_type, phy_req_sp});
+    clk_req_seen <= clk_req;
+    phy_req_seen <= phy_req[0];
+  end
+
   // EVENTS
   int unsigned switch_done_count = 0;
   int unsigned init_done_count = 0;
@@ -756,20 +775,243 @@ module tb_fy_fsw;
     cfg.sr_idle = 24'd0;
   endtask
 
+  // STEP-DOWN AGAINST A QUEUED SWITCH
+  // Both requests arrive after the first switch has reached its set point and
+  // before it resumes, so they are pending together when it ends. The slow
+  // PHY release keeps that window wide.
+  task automatic wait_switches_end();
+    int unsigned calm = 0;
+    int unsigned waited = 0;
+    while (calm < 200 && waited < 8 * StepTimeout) begin
+      @(posedge cclk);
+      waited++;
+      calm = (switch_busy || table_req || admit_stop) ? 0 : calm + 1;
+    end
+    check(calm >= 200, "switches did not settle");
+  endtask
+
+  task automatic run_step_race(input int unsigned first, input int unsigned sw_target,
+                               input int unsigned expected[$]);
+    string what;
+    what = $sformatf("step-down with SP%0d queued after a switch to SP%0d", sw_target, first);
+    if (cur_sp == first) run_switch((first == SP0) ? 1 : 0, 1'b0, 1'b0);
+    #1;
+    cfg.auto_step_down = 1'b1;
+    phy_delay_min = 30;
+    phy_delay_max = 40;
+    clk_change_log.delete();
+    send_cmd(SW_SWITCH, first);
+    `WAIT_FOR("first set point", (cur_sp == first) && switch_busy)
+    send_cmd(SW_SWITCH, sw_target);
+    #1;
+    step_down[$urandom_range(1)] = 1'b1;
+    @(posedge cclk);
+    #1;
+    step_down = '0;
+    check(switch_busy && admit_stop, $sformatf("%s: first switch ended before both arrived", what));
+    wait_switches_end();
+    check(clk_change_log.size() == expected.size(), $sformatf(
+          "%s: clock changes to %p, expected %p", what, clk_change_log, expected));
+    foreach (expected[i]) begin
+      if (i < clk_change_log.size()) begin
+        check(
+            clk_change_log[i] == expected[i], $sformatf(
+            "%s: clock change %0d to SP%0d, expected SP%0d", what, i, clk_change_log[i], expected[i]
+            ));
+      end
+    end
+    check(cur_sp == expected[$] && clk_sp_now == expected[$] && timing == sp_timing[expected[$]],
+          $sformatf("%s: final set point", what));
+    #1;
+    cfg.auto_step_down = 1'b0;
+    phy_delay_min = 1;
+    phy_delay_max = 8;
+  endtask
+
+  task automatic test_step_order();
+    // A switch to a higher rate waits for the step-down
+    run_step_race(1, 0, '{1, 2, 0});
+    // A switch below the step-down target replaces it, and SP2 is the floor
+    run_step_race(0, 2, '{0, 2});
+  endtask
+
+  // A switch to the step-down target replaces it
+  task automatic test_step_same_target();
+    run_step_race(0, 1, '{0, 1});
+  endtask
+
+  // SWITCH AFTER A SOFTWARE SELF-REFRESH
+  task automatic check_switch_handshakes(input string what);
+    int unsigned stops;
+    int unsigned target;
+    stops  = clk_stops;
+    target = (cur_sp == SP2) ? 0 : cur_sp + 1;
+    phy_log.delete();
+    clk_change_log.delete();
+    run_switch(target, $urandom_range(1), 1'b0);
+    check(phy_log.size() == 1, $sformatf("%s: %0d PHY requests", what, phy_log.size()));
+    if (phy_log.size() > 0) begin
+      check(phy_log[0].kind == PHY_REQ_FREQ && phy_log[0].sp == target, $sformatf(
+            "%s: PHY request %s SP%0d", what, phy_log[0].kind.name(), phy_log[0].sp));
+    end
+    check(clk_change_log.size() == 1 && clk_change_log[0] == target, $sformatf(
+          "%s: no rate change request to SP%0d", what, target));
+    check(clk_stops == stops, $sformatf("%s: clock stopped", what));
+  endtask
+
+  task automatic test_sr_command_switch();
+    int unsigned stops;
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+      #1;
+      ports_idle = 1'b1;
+      stops = clk_stops;
+      send_cmd(SW_SR_ENTER, 0);
+      `WAIT_FOR("self-refresh", sr_state === 1'b1)
+      // cclk stops here, so the exit command is sent with wake held
+      wait (clk_stops > stops);
+      #1;
+      bench_wake = 1'b1;
+      send_cmd(SW_SR_EXIT, 0);
+      `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+      `WAIT_FOR("admission", admit_stop === 1'b0)
+      #1;
+      bench_wake = 1'b0;
+      ports_idle = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        expect_cmd(c, CMD_PREAB, $sformatf("self-refresh %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRE, $sformatf("self-refresh %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRX, $sformatf("self-refresh %0d ch%0d", round, c));
+      end
+      wait_cycles($urandom_range(20, 1));
+      check_switch_handshakes($sformatf("switch after self-refresh %0d", round));
+    end
+  endtask
+
+  // SELF-REFRESH IDLE COUNT
+  // Activity of one kind comes back before SR_IDLE idle cycles have passed,
+  // so the count restarts each time and no entry may start.
+  task automatic activity_pulse();
+    int unsigned kind;
+    int unsigned c;
+    kind = $urandom_range(2);
+    c = $urandom_range(1);
+    #1;
+    unique case (kind)
+      0: ports_idle = 1'b0;
+      1: q_empty[c] = 1'b0;
+      default: inflight[c] = 1'b1;
+    endcase
+    wait_cycles($urandom_range(3, 1));
+    #1;
+    ports_idle = 1'b1;
+    q_empty = '1;
+    inflight = '0;
+  endtask
+
+  task automatic test_sr_idle_restart();
+    int unsigned sr_idle;
+    int unsigned gap;
+    int unsigned idle_cycles;
+    bit          entered;
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    sr_idle = $urandom_range(200, 40);
+    #1;
+    q_empty = '1;
+    inflight = '0;
+    ports_idle = 1'b1;
+    cfg.sr_idle = 24'(sr_idle);
+    entered = 1'b0;
+    for (int unsigned i = 0; i < 30; i++) begin
+      gap = $urandom_range(sr_idle - 1, sr_idle / 2);
+      if (i == 0) gap = sr_idle - 1;
+      repeat (gap) begin
+        @(posedge cclk);
+        #1;
+        if (admit_stop || sr_state || switch_busy) entered = 1'b1;
+      end
+      activity_pulse();
+    end
+    check(!entered, $sformatf(
+          "self-refresh entry with activity every %0d cycles or less", sr_idle - 1));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(issued[c].size() == 0, $sformatf(
+            "ch%0d: %0d commands while activity came back within SR_IDLE", c, issued[c].size()));
+    end
+
+    // With the activity gone, the entry follows after SR_IDLE idle cycles
+    idle_cycles = 0;
+    while (!admit_stop && idle_cycles < sr_idle + StepTimeout) begin
+      @(posedge cclk);
+      #1;
+      idle_cycles++;
+    end
+    check(admit_stop, "no self-refresh entry with the channels and ports idle");
+    check(idle_cycles >= sr_idle, $sformatf(
+          "self-refresh entry after %0d idle cycles, SR_IDLE %0d", idle_cycles, sr_idle));
+    `WAIT_FOR("self-refresh", sr_state === 1'b1)
+    #(200_000);
+    ports_idle = 1'b0;
+    `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+    `WAIT_FOR("admission", admit_stop === 1'b0)
+    #1;
+    cfg.sr_idle = 24'd0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      expect_cmd(c, CMD_PREAB, $sformatf("idle self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRE, $sformatf("idle self-refresh ch%0d", c));
+      expect_cmd(c, CMD_SRX, $sformatf("idle self-refresh ch%0d", c));
+      check(issued[c].size() == 0, $sformatf("idle self-refresh ch%0d: extra commands", c));
+    end
+    check_switch_handshakes("switch after idle self-refresh");
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
-    int unsigned target;
-    int unsigned refused;
+    string       test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "main";
     void'($urandom(seed));
-    $display("tb_fy_fsw: seed %0d", seed);
+    $display("tb_fy_fsw: test %s seed %0d", test, seed);
     tables_randomize();
     #1;
     cresetn = 1'b0;
     #20_000;
     cresetn = 1'b1;
     wait (rst_n);
+
+    case (test)
+      "main":  test_main();
+      "step_order": begin
+        run_init($urandom_range(2));
+        test_step_order();
+      end
+      "step_same_target": begin
+        run_init($urandom_range(2));
+        test_step_same_target();
+      end
+      "sr_command_switch": begin
+        run_init($urandom_range(2));
+        test_sr_command_switch();
+      end
+      "sr_idle_restart": begin
+        run_init($urandom_range(2));
+        test_sr_idle_restart();
+      end
+      default: check(1'b0, $sformatf("unknown test %s", test));
+    endcase
+
+    $display("tb_fy_fsw: %0d switches, overhead max %0d mean %0d cycles (limit %0d)", switch_count,
+             overhead_max, (switch_count == 0) ? 0 : overhead_sum / switch_count, OverheadLimit);
+    $display("tb_fy_fsw: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  task automatic test_main();
+    int unsigned target;
+    int unsigned refused;
 
     // Commands before initialization are refused
     refused = refused_count;
@@ -895,14 +1137,7 @@ module tb_fy_fsw;
       do target = $urandom_range(2); while (target == cur_sp);
       run_switch(target, $urandom_range(1), 1'b0);
     end
-
-    $display("tb_fy_fsw: %0d switches, overhead max %0d mean %0d cycles (limit %0d)", switch_count,
-             overhead_max, overhead_sum / switch_count, OverheadLimit);
-    $display("tb_fy_fsw: %0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
-  end
+  endtask
 
   // WATCHDOG
   initial begin

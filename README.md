@@ -112,8 +112,9 @@ yet built, with its reason.
   generic gates per channel) stays in abc for over 45 minutes, so there is no
   cell count or slack for fy_sched or the whole P4 design. Layout (`make pnr`)
   has not been run.
-- The mutant rows of fy_fsw (m01 to m05, m31) are not run in CI, because
-  m01, m02 and m03 survive `make unit-fsw` and have no killing test yet.
+- The fy_fsw bench case `step_same_target` fails (reported as KNOWN by
+  `make unit-fsw`): a step-down pending at SP0 still runs after a queued
+  software switch to SP1 has reached its target, so the block ends at SP2.
 - `make coverage` is not built, and `make formal` is not run in CI. The
   scheduler timing proof is bounded at depth 24, and the refresh proof runs at
   2 banks.
