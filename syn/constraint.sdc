@@ -1,0 +1,152 @@
+# CLOCK PERIODS
+# The flow hands the first period in this file to abc, so cclk comes first.
+set clk_period 3125
+set aclk_period 3125
+set pclk_period 10000
+
+# PORT BUDGETS
+# Logic outside the block takes this share of the cycle on every input and
+# output. The minimum input delay is a fast external clock-to-output time and
+# the minimum output delay is the negative of an external hold time.
+set io_share 0.3
+set input_delay_min 50
+set output_hold 20
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 4
+
+# CLOCKS
+# Units run on the controller clock whether their port is cclk_i or clk_i.
+set clock_periods [dict create]
+
+# A subscript pattern on a missing bus stops OpenSTA, so bus bits are found
+# by name instead.
+proc fy_bus_bits {base_name} {
+  set bits {}
+  foreach port [get_ports -quiet "$base_name*"] {
+    if {[regexp {^(.*)\[[0-9]+\]$} [get_full_name $port] match name] && $name eq $base_name} {
+      lappend bits $port
+    }
+  }
+  return $bits
+}
+
+proc fy_clock {name period pattern} {
+  global clock_periods
+  set clock_ports [get_ports -quiet $pattern]
+  if {[llength $clock_ports] == 1} {
+    create_clock -name $name -period $period $clock_ports
+    dict set clock_periods $name $period
+  }
+}
+
+fy_clock cclk $clk_period cclk_i
+fy_clock cclk $clk_period clk_i
+fy_clock pclk $pclk_period pclk_i
+fy_clock rt_aclk $aclk_period rt_aclk_i
+
+# A variant top has a bus of port clocks and fy_port has a single one.
+set aclk_count [llength [fy_bus_bits aclk_i]]
+if {$aclk_count == 0} {
+  fy_clock aclk0 $aclk_period aclk_i
+}
+for {set index 0} {$index < $aclk_count} {incr index} {
+  fy_clock aclk$index $aclk_period "aclk_i\[$index\]"
+}
+
+if {![dict exists $clock_periods cclk] && ![dict exists $clock_periods aclk0]} {
+  error "no controller or port clock found on [current_design]"
+}
+
+# PORT DOMAINS
+# APB ports belong to pclk and rt_ ports to rt_aclk. The AXI buses of a
+# variant top are split among the port clocks by index, and the AXI side of
+# fy_port belongs to aclk0. Every other port, and every port whose clock the
+# design lacks, belongs to cclk.
+set apb_ports {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
+  prdata_o pready_o pslverr_o irq_o wake_o presetn_i prst_ni}
+set unit_axi_ports {aw_* w_* b_* ar_* r_* active_o arst_ni}
+
+proc fy_port_clock {port_name} {
+  global apb_ports unit_axi_ports clock_periods aclk_count
+  regexp {^([^\[]+)(\[([0-9]+)\])?$} $port_name match base_name subscript bit
+  set clock cclk
+
+  foreach pattern $apb_ports {
+    if {[string match $pattern $base_name]} {
+      set clock pclk
+    }
+  }
+  if {[string match rt_* $base_name]} {
+    set clock rt_aclk
+  }
+  if {$clock eq "cclk" && $aclk_count > 0 && ([string match s_* $base_name] || $base_name eq "aresetn_i")} {
+    set bus_width [llength [fy_bus_bits $base_name]]
+    set clock aclk[expr {$bit / ($bus_width / $aclk_count)}]
+  }
+  if {$clock eq "cclk" && $aclk_count == 0} {
+    foreach pattern $unit_axi_ports {
+      if {[string match $pattern $base_name]} {
+        set clock aclk0
+      }
+    }
+  }
+
+  if {[dict exists $clock_periods $clock]} {
+    return $clock
+  }
+  return cclk
+}
+
+set clock_ports [concat [get_ports -quiet {cclk_i clk_i pclk_i rt_aclk_i aclk_i}] [fy_bus_bits aclk_i]]
+set domain_inputs [dict create]
+set domain_outputs [dict create]
+
+foreach port [get_ports *] {
+  if {[lsearch -exact $clock_ports $port] >= 0} {
+    continue
+  }
+  set clock [fy_port_clock [get_full_name $port]]
+  if {[get_property $port direction] eq "input"} {
+    dict lappend domain_inputs $clock $port
+  } else {
+    dict lappend domain_outputs $clock $port
+  }
+}
+
+# INPUT AND OUTPUT DELAYS
+dict for {clock ports} $domain_inputs {
+  set period [dict get $clock_periods $clock]
+  set_input_delay -clock $clock -max [expr {$period * $io_share}] $ports
+  set_input_delay -clock $clock -min $input_delay_min $ports
+  set_driving_cell -lib_cell $port_driver -pin Y $ports
+}
+
+dict for {clock ports} $domain_outputs {
+  set period [dict get $clock_periods $clock]
+  set_output_delay -clock $clock -max [expr {$period * $io_share}] $ports
+  set_output_delay -clock $clock -min [expr {-$output_hold}] $ports
+  set_load $port_load $ports
+}
+
+# EXCEPTIONS
+# The clocks come from separate sources and every crossing between them goes
+# through a synchronizer, a handshake or an async FIFO, so no path between two
+# groups is timed. Note that this also leaves the skew between the bits of a
+# gray-coded FIFO pointer unchecked.
+set clock_groups {}
+foreach clock [dict keys $clock_periods] {
+  lappend clock_groups -group $clock
+}
+if {[dict size $clock_periods] > 1} {
+  set_clock_groups -asynchronous {*}$clock_groups
+}
+
+# The variant tops take their resets straight from the system. Each is
+# asserted asynchronously and released through a reset synchronizer in its
+# own domain, so the reset inputs are not timed. The units take resets that
+# are already synchronized, and those stay timed.
+set system_resets [concat [get_ports -quiet {cresetn_i presetn_i aresetn_i rt_aresetn_i}] \
+  [fy_bus_bits aresetn_i]]
+if {[llength $system_resets] > 0} {
+  set_false_path -from $system_resets
+}

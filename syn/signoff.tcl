@@ -1,0 +1,80 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set summary_file $::env(FY_SUMMARY)
+set spef_file $::env(RESULTS_DIR)/6_final.spef
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+
+# PARASITICS
+if {![file exists $spef_file]} {
+  error "no extracted parasitics in $spef_file"
+}
+read_spef $spef_file
+set_propagated_clock [all_clocks]
+
+# SLACK PER CORNER
+# Recovery and removal checks are on here, because the reset nets are
+# buffered by now.
+proc fy_worst_slack {corner delay} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    error "no constrained $delay path at corner $corner"
+  }
+  return [sta::format_time [[lindex $path_ends 0] slack] 1]
+}
+
+set results {}
+set failed 0
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set slack [fy_worst_slack $corner $delay]
+    lappend results "worst $check slack $corner (ps): $slack"
+    if {$slack < 0} {
+      set failed 1
+    }
+  }
+  report_checks -path_delay min_max -corner $corner -group_path_count 1 -digits 1
+}
+
+# ROUTING
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$terms > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+lappend results "unrouted nets: $unrouted"
+if {$unrouted > 0} {
+  set failed 1
+}
+
+if {![file exists $drc_file]} {
+  error "no router DRC report in $drc_file"
+}
+set drc_count 0
+set drc [open $drc_file r]
+while {[gets $drc line] >= 0} {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr drc_count
+  }
+}
+close $drc
+lappend results "router DRC violations: $drc_count"
+if {$drc_count > 0} {
+  set failed 1
+}
+
+# SUMMARY
+set summary [open $summary_file w]
+puts $summary "design: $::env(DESIGN_NAME)"
+puts $summary "cells: [llength [[ord::get_db_block] getInsts]]"
+foreach line $results {
+  puts $summary $line
+}
+puts $summary "result: [expr {$failed ? {FAIL} : {PASS}}]"
+close $summary
