@@ -109,7 +109,10 @@ mutant() {
   # Edits elsewhere in the file move a line without changing it, so the old
   # text is looked for at the recorded line first and then at the nearest
   # line within LINE_DRIFT. It counts as gone only when it is in neither.
-  line=$(awk -v want="$old" -v at="$line" -v drift="$LINE_DRIFT" '
+  # The old text goes in through the environment, because awk -v would
+  # expand its backslashes.
+  line=$(WANT=$old awk -v at="$line" -v drift="$LINE_DRIFT" '
+    BEGIN { want = ENVIRON["WANT"] }
     { text = $0; sub(/^[[:space:]]+/, "", text)
       if (text == want) { d = NR - at; if (d < 0) d = -d
         if (d <= drift && (best == "" || d < bestd)) { best = NR; bestd = d } } }
