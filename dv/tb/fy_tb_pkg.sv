@@ -14,4 +14,7 @@ package fy_tb_pkg;
   `include "fy_tests.svh"
   `include "fy_tests_perf.svh"
   `include "fy_tests_switch.svh"
+  `include "fy_tests_reset.svh"
+  `include "fy_tests_feature.svh"
+  `include "fy_tests_p3rt.svh"
 endpackage

@@ -456,6 +456,6 @@ function automatic fy_test fy_make_switch_test(string name, fy_tb_env env);
       clkstop = new(env);
       return clkstop;
     end
-    default: return null;
+    default: return fy_make_reset_test(name, env);
   endcase
 endfunction

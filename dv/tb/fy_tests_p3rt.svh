@@ -1,0 +1,5 @@
+function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
+  case (name)
+    default: return null;
+  endcase
+endfunction
