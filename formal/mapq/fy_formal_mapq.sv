@@ -4,26 +4,30 @@ module fy_formal_mapq
 #(
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  ctrl_cfg_t                      cfg_i,
-    input  logic                           adm_valid_i,
-    input  mem_req_t                       adm_i,
-    input  logic                           hold_i,
-    input  logic                           col_valid_i,
-    input  logic         [QUEUE_IDX_W-1:0] col_idx_i,
-    input  logic                           done_valid_i,
-    input  logic         [QUEUE_IDX_W-1:0] done_idx_i,
-    input  logic                           rearm_valid_i,
-    input  logic         [QUEUE_IDX_W-1:0] rearm_idx_i,
-    output logic                           space_gen_o,
-    output logic                           space_rt_o,
-    output queue_entry_t [      DEPTH-1:0] entry_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  ctrl_cfg_t                                 cfg_i,
+    input  logic                                      adm_valid_i,
+    input  mem_req_t                                  adm_i,
+    input  logic                                      hold_i,
+    input  logic                                      col_valid_i,
+    input  logic         [QUEUE_IDX_W-1:0]            col_idx_i,
+    input  logic                                      done_valid_i,
+    input  logic         [QUEUE_IDX_W-1:0]            done_idx_i,
+    input  logic                                      rearm_valid_i,
+    input  logic         [QUEUE_IDX_W-1:0]            rearm_idx_i,
+    input  row_cmd_t                                  row_cmd_i,
+    input  logic         [  NUM_BANKS-1:0]            bank_open_i,
+    input  logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
+    output logic                                      space_gen_o,
+    output logic                                      space_rt_o,
+    output queue_entry_t [      DEPTH-1:0]            entry_o
 );
 
   // QUEUE
   // Write data plays no part here, so it is tied off. The scheduler reads the
-  // write data buffer exactly when it picks a write.
+  // write data buffer exactly when it picks a write. The row command and the
+  // open-row table are left free, since row hits play no part either.
   mem_req_t                             adm;
   logic                                 wdb_rd_en;
   logic     [     DEPTH-1:0][DEPTH-1:0] older;
@@ -65,7 +69,10 @@ module fy_formal_mapq
       .wdb_rd_en_i  (wdb_rd_en),
       .wdb_rd_idx_i (col_idx_i),
       .wdb_rd_data_o(wdb_rd_data),
-      .wdb_rd_strb_o(wdb_rd_strb)
+      .wdb_rd_strb_o(wdb_rd_strb),
+      .row_cmd_i    (row_cmd_i),
+      .bank_open_i  (bank_open_i),
+      .bank_row_i   (bank_row_i)
   );
 
   logic [DEPTH-1:0][DEPTH-1:0] dep;

@@ -12,19 +12,22 @@ module fy_formal_mapq_tb;
     forever #5 clk = ~clk;
   end
 
-  ctrl_cfg_t                      cfg;
-  logic                           adm_valid;
-  mem_req_t                       adm;
-  logic                           hold;
-  logic                           col_valid;
-  logic         [QUEUE_IDX_W-1:0] col_idx;
-  logic                           done_valid;
-  logic         [QUEUE_IDX_W-1:0] done_idx;
-  logic                           rearm_valid;
-  logic         [QUEUE_IDX_W-1:0] rearm_idx;
-  logic                           space_gen;
-  logic                           space_rt;
-  queue_entry_t [      DEPTH-1:0] entry;
+  ctrl_cfg_t                                 cfg;
+  logic                                      adm_valid;
+  mem_req_t                                  adm;
+  logic                                      hold;
+  logic                                      col_valid;
+  logic         [QUEUE_IDX_W-1:0]            col_idx;
+  logic                                      done_valid;
+  logic         [QUEUE_IDX_W-1:0]            done_idx;
+  logic                                      rearm_valid;
+  logic         [QUEUE_IDX_W-1:0]            rearm_idx;
+  logic                                      space_gen;
+  logic                                      space_rt;
+  queue_entry_t [      DEPTH-1:0]            entry;
+  row_cmd_t                                  row_cmd;
+  logic         [  NUM_BANKS-1:0]            bank_open;
+  logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row;
 
   fy_formal_mapq #(
       .DEPTH(DEPTH)
@@ -41,6 +44,9 @@ module fy_formal_mapq_tb;
       .done_idx_i   (done_idx),
       .rearm_valid_i(rearm_valid),
       .rearm_idx_i  (rearm_idx),
+      .row_cmd_i    (row_cmd),
+      .bank_open_i  (bank_open),
+      .bank_row_i   (bank_row),
       .space_gen_o  (space_gen),
       .space_rt_o   (space_rt),
       .entry_o      (entry)
@@ -127,6 +133,41 @@ module fy_formal_mapq_tb;
     end
   end
 
+  // OPEN-ROW TABLE
+  // The table changes at the edge that ends a pick, and the command is
+  // broadcast in the next cycle, as the scheduler drives them. Rows 0 and 1
+  // are the two rows the requests use.
+  always @(posedge clk) begin
+    int bank;
+    #1;
+    if (!rst_n) begin
+      row_cmd   = '0;
+      bank_open = '0;
+      bank_row  = '0;
+    end else begin
+      row_cmd = '0;
+      bank    = $urandom_range(0, NUM_BANKS - 1);
+      if ($urandom_range(0, 99) < 20) begin
+        row_cmd.valid = 1'b1;
+        if ($urandom_range(0, 19) == 0) begin
+          row_cmd.cmd     = CMD_PREAB;
+          row_cmd.bank_oh = '1;
+          bank_open       = '0;
+        end else if (bank_open[bank]) begin
+          row_cmd.cmd     = CMD_PRE;
+          row_cmd.bank_oh = NUM_BANKS'(1) << bank;
+          bank_open[bank] = 1'b0;
+        end else begin
+          row_cmd.cmd     = CMD_ACT;
+          row_cmd.bank_oh = NUM_BANKS'(1) << bank;
+          row_cmd.row     = ROW_W'($urandom_range(0, 1));
+          bank_open[bank] = 1'b1;
+          bank_row[bank]  = row_cmd.row;
+        end
+      end
+    end
+  end
+
   // The grant needs space in the cycle it is made.
   always @(negedge clk) begin
     grant_q <= rst_n && space_rt && ($urandom_range(0, 99) < 60);
@@ -155,6 +196,9 @@ module fy_formal_mapq_tb;
     done_idx             = '0;
     rearm_valid          = 1'b0;
     rearm_idx            = '0;
+    row_cmd              = '0;
+    bank_open            = '0;
+    bank_row             = '0;
     grant_q              = 1'b0;
     rst_n                = 1'b0;
     repeat (3) @(posedge clk);

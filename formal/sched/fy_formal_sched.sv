@@ -75,18 +75,26 @@ module fy_formal_sched
 
   // QUEUE ENTRIES
   // Bank bit 0 of an entry picks one of the two banks, and row bit 0 one of
-  // two rows, which gives every hit and miss case at a far smaller pick.
+  // two rows, which gives every hit and miss case at a far smaller pick. The
+  // row-hit bit is the compare against last cycle's open-row table. That is
+  // what the queue holds after its admission compare and the rewrite from
+  // the broadcast row command, in the broadcast cycle included.
   localparam logic [BANK_W-1:0] BankA = BANK_W'(BANK_A);
   localparam logic [BANK_W-1:0] BankB = BANK_W'(BANK_B);
 
   queue_entry_t [DEPTH-1:0] entry;
   logic [BANK_W-1:0] ref_bank;
+  logic [1:0] table_open_q;  // bank B, bank A
+  logic [1:0][ROW_W-1:0] table_row_q;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       entry[i] = entry_i[i];
       {entry[i].bg, entry[i].bank} = entry_i[i].bank[0] ? BankB : BankA;
       entry[i].row = ROW_W'(entry_i[i].row[0]);
+      entry[i].bank_oh = NUM_BANKS'(1) << (entry_i[i].bank[0] ? BankB : BankA);
+      entry[i].row_hit = table_open_q[entry_i[i].bank[0]] &&
+          (table_row_q[entry_i[i].bank[0]] == entry[i].row);
     end
   end
 
@@ -103,6 +111,9 @@ module fy_formal_sched
   logic phy_wr_valid;
   logic [AXI_DATA_W-1:0] phy_wr_data;
   logic [AXI_STRB_W-1:0] phy_wr_strb;
+  row_cmd_t row_broadcast;
+  logic [NUM_BANKS-1:0] bank_open;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
 
   fy_sched #(
       .DEPTH(DEPTH)
@@ -138,8 +149,21 @@ module fy_formal_sched
       .phy_cmd_o     (phy_cmd_o),
       .phy_wr_valid_o(phy_wr_valid),
       .phy_wr_data_o (phy_wr_data),
-      .phy_wr_strb_o (phy_wr_strb)
+      .phy_wr_strb_o (phy_wr_strb),
+      .row_cmd_o     (row_broadcast),
+      .bank_open_o   (bank_open),
+      .bank_row_o    (bank_row)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_open_q <= '0;
+      table_row_q  <= '0;
+    end else begin
+      table_open_q <= {bank_open[BankB], bank_open[BankA]};
+      table_row_q  <= {bank_row[BankB], bank_row[BankA]};
+    end
+  end
 
   // COMMANDS SEEN AT THE SLOTS
   phy_cmd_t                                row_cmd;

@@ -163,6 +163,8 @@ package fy_pkg;
     logic [BA_W-1:0]       bank;
     logic [ROW_W-1:0]      row;
     logic [COL_W-1:0]      col;
+    logic [NUM_BANKS-1:0]  bank_oh;   // one-hot of bank_index(bg, bank)
+    logic                  row_hit;   // bank open on this row
   } queue_entry_t;
 
   // READ RETURN (fy_rdret to the port ROBs)
@@ -183,6 +185,14 @@ package fy_pkg;
     logic [MR_ADDR_W-1:0] mr_addr;
     logic [MR_DATA_W-1:0] mr_data;
   } phy_cmd_t;
+
+  // ROW COMMAND BROADCAST (fy_sched to fy_mapq, registered)
+  typedef struct packed {
+    logic                 valid;
+    phy_cmd_e             cmd;      // ACT, PRE, PREAB, REFPB, REFAB or another row-slot command
+    logic [NUM_BANKS-1:0] bank_oh;  // all ones for PREAB and REFAB
+    logic [ROW_W-1:0]     row;      // ACT only
+  } row_cmd_t;
 
   // TIMING TABLE (controller cycles of its set point)
   typedef struct packed {

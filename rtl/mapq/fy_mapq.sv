@@ -34,7 +34,11 @@ module fy_mapq
     input  logic                                      wdb_rd_en_i,
     input  logic         [QUEUE_IDX_W-1:0]            wdb_rd_idx_i,
     output logic         [ AXI_DATA_W-1:0]            wdb_rd_data_o,
-    output logic         [ AXI_STRB_W-1:0]            wdb_rd_strb_o
+    output logic         [ AXI_STRB_W-1:0]            wdb_rd_strb_o,
+    // OPEN ROWS
+    input  row_cmd_t                                  row_cmd_i,
+    input  logic         [  NUM_BANKS-1:0]            bank_open_i,
+    input  logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row_i
 );
 
   `include "fy_assert.svh"
@@ -51,6 +55,8 @@ module fy_mapq
   logic       [DEPTH-1:0][    PORT_W-1:0] port_q;
   logic       [DEPTH-1:0][ROB_SLOT_W-1:0] slot_q;
   dram_addr_t [DEPTH-1:0]                 block_q;
+  logic       [DEPTH-1:0][ NUM_BANKS-1:0] bank_oh_q;
+  logic       [DEPTH-1:0]                 row_hit_q;
   logic       [DEPTH-1:0][     DEPTH-1:0] dep;
   logic       [DEPTH-1:0]                 eligible;
   logic       [DEPTH-1:0]                 urgent;
@@ -59,6 +65,23 @@ module fy_mapq
   dram_addr_t                             adm_block;
 
   assign adm_block = addr_decode(adm_i.baddr, cfg_i.hash_en);
+
+  // ROW HITS
+  // An admission compares against the live table, which already holds the
+  // row command of the last cycle. Valid entries take that command at the
+  // next edge instead, the one admitted in its pick cycle included.
+  logic [   BANK_W-1:0] adm_bank;
+  logic [NUM_BANKS-1:0] adm_bank_oh;
+  logic                 adm_row_hit;
+  logic                 row_cmd_act;
+  logic                 row_cmd_close;
+
+  assign adm_bank = bank_index(adm_block.bg, adm_block.bank);
+  assign adm_bank_oh = NUM_BANKS'(1) << adm_bank;
+  assign adm_row_hit = bank_open_i[adm_bank] && (bank_row_i[adm_bank] == adm_block.row);
+  assign row_cmd_act = row_cmd_i.valid && (row_cmd_i.cmd == CMD_ACT);
+  assign row_cmd_close = row_cmd_i.valid &&
+      (row_cmd_i.cmd inside {CMD_PRE, CMD_PREAB, CMD_REFPB, CMD_REFAB});
 
   // COLUMN AND COMPLETION EVENTS
   logic [DEPTH-1:0] col_hit;
@@ -113,6 +136,8 @@ module fy_mapq
       port_q    <= '0;
       slot_q    <= '0;
       block_q   <= '0;
+      bank_oh_q <= '0;
+      row_hit_q <= '0;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (alloc[i]) begin
@@ -123,7 +148,16 @@ module fy_mapq
           port_q[i]    <= adm_i.port;
           slot_q[i]    <= adm_i.slot;
           block_q[i]   <= adm_block;
+          bank_oh_q[i] <= adm_bank_oh;
+          row_hit_q[i] <= adm_row_hit;
         end else begin
+          if (valid_q[i] && |(bank_oh_q[i] & row_cmd_i.bank_oh)) begin
+            if (row_cmd_act) begin
+              row_hit_q[i] <= (block_q[i].row == row_cmd_i.row);
+            end else if (row_cmd_close) begin
+              row_hit_q[i] <= 1'b0;
+            end
+          end
           if (leave[i]) begin
             valid_q[i] <= 1'b0;
           end
@@ -201,6 +235,8 @@ module fy_mapq
       entry_o[i].bank     = block_q[i].bank;
       entry_o[i].row      = block_q[i].row;
       entry_o[i].col      = block_q[i].col;
+      entry_o[i].bank_oh  = bank_oh_q[i];
+      entry_o[i].row_hit  = row_hit_q[i];
     end
   end
 
@@ -264,6 +300,23 @@ module fy_mapq
     end
   end
 
+  // Row hits match the live table except in the cycle a row command is
+  // still to be applied.
+  logic row_hit_ok;
+
+  always_comb begin
+    logic [BANK_W-1:0] bank;
+    row_hit_ok = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      bank = bank_index(block_q[i].bg, block_q[i].bank);
+      if (valid_q[i] && (row_hit_q[i] != (bank_open_i[bank] && (bank_row_i[bank] == block_q[i].row))))
+      begin
+        row_hit_ok = 1'b0;
+      end
+    end
+  end
+
+  `FY_ASSERT(a_row_hit_live, !row_cmd_i.valid |-> row_hit_ok, clk_i, rst_ni)
   `FY_ASSERT(a_dep_on_older, dep_older_ok, clk_i, rst_ni)
   `FY_ASSERT(a_write_count, write_count_q == write_popcount, clk_i, rst_ni)
   `FY_ASSERT(a_read_count, read_count_q == read_popcount, clk_i, rst_ni)

@@ -47,28 +47,45 @@ module fy_sched
     output phy_cmd_t     [            1:0]            phy_cmd_o,
     output logic                                      phy_wr_valid_o,
     output logic         [ AXI_DATA_W-1:0]            phy_wr_data_o,
-    output logic         [ AXI_STRB_W-1:0]            phy_wr_strb_o
+    output logic         [ AXI_STRB_W-1:0]            phy_wr_strb_o,
+    // OPEN ROWS
+    output row_cmd_t                                  row_cmd_o,
+    output logic         [  NUM_BANKS-1:0]            bank_open_o,
+    output logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row_o
 );
   `include "fy_assert.svh"
 
   // STAGE ONE
-  sched_bank_t    [NUM_BANKS-1:0] bank_state;
-  sched_cand_t    [NUM_BANKS-1:0] cand;
-  sched_dir_sum_t                 dir_sum;
-  logic                           dir_write;
+  sched_bank_t    [NUM_BANKS-1:0]            bank_state;
+  sched_cand_t    [NUM_BANKS-1:0]            cand;
+  logic           [    DEPTH-1:0]            first;
+  logic           [    DEPTH-1:0]            second;
+  logic           [    DEPTH-1:0]            second_urgent;
+  logic           [   PORT_W-1:0][DEPTH-1:0] second_port;
+  logic           [    DEPTH-1:0]            miss;
+  logic                                      hit_write;
+  sched_dir_sum_t                            dir_sum;
+  logic                                      dir_write;
+  logic           [    DEPTH-1:0]            owner_q;
+  logic           [NUM_BANKS-1:0]            owned_q;
 
   fy_sched_stage1 #(
       .DEPTH(DEPTH)
   ) u_stage1 (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .port_cfg_i (port_cfg_i),
-      .entry_i    (entry_i),
-      .older_i    (older_i),
-      .bank_i     (bank_state),
-      .dir_write_i(dir_write),
-      .cand_o     (cand),
-      .dir_sum_o  (dir_sum)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_i        (entry_i),
+      .older_i        (older_i),
+      .owner_i        (owner_q),
+      .dir_write_i    (dir_write),
+      .cand_o         (cand),
+      .first_o        (first),
+      .second_o       (second),
+      .second_urgent_o(second_urgent),
+      .second_port_o  (second_port),
+      .miss_o         (miss),
+      .hit_write_o    (hit_write),
+      .dir_sum_o      (dir_sum)
   );
 
   // DIRECTION
@@ -88,34 +105,49 @@ module fy_sched
   sched_ready_t                       ready;
   sched_power_e                       power;
   sched_col_issue_t                   col;
+  logic             [      DEPTH-1:0] col_entry;
   logic             [QUEUE_IDX_W-1:0] col_idx;
   logic             [      COL_W-1:0] col_col;
   sched_row_issue_t                   row;
+  logic             [  NUM_BANKS-1:0] row_bank_oh;
 
-  fy_sched_pick u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cand_i       (cand),
-      .bank_i       (bank_state),
-      .ready_i      (ready),
-      .power_i      (power),
-      .dir_write_i  (dir_write),
-      .hold_i       (hold_i),
-      .ref_pending_i(ref_pending_i),
-      .ref_urgent_i (ref_urgent_i),
-      .ref_pullin_i (ref_pullin_i),
-      .ref_bank_i   (ref_bank_i),
-      .ref_all_i    (ref_all_i),
-      .ref_done_o   (ref_done_o),
-      .refab_done_o (refab_done_o),
-      .inj_valid_i  (inj_valid_i),
-      .inj_cmd_i    (inj_cmd_i.cmd),
-      .inj_ready_o  (inj_ready_o),
-      .banks_idle_o (banks_idle_o),
-      .col_o        (col),
-      .col_idx_o    (col_idx),
-      .col_col_o    (col_col),
-      .row_o        (row)
+  fy_sched_pick #(
+      .DEPTH(DEPTH)
+  ) u_pick (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_cfg_i     (port_cfg_i),
+      .cand_i         (cand),
+      .first_i        (first),
+      .second_i       (second),
+      .second_urgent_i(second_urgent),
+      .second_port_i  (second_port),
+      .miss_i         (miss),
+      .hit_write_i    (hit_write),
+      .entry_i        (entry_i),
+      .owned_i        (owned_q),
+      .bank_i         (bank_state),
+      .ready_i        (ready),
+      .power_i        (power),
+      .dir_write_i    (dir_write),
+      .hold_i         (hold_i),
+      .ref_pending_i  (ref_pending_i),
+      .ref_urgent_i   (ref_urgent_i),
+      .ref_pullin_i   (ref_pullin_i),
+      .ref_bank_i     (ref_bank_i),
+      .ref_all_i      (ref_all_i),
+      .ref_done_o     (ref_done_o),
+      .refab_done_o   (refab_done_o),
+      .inj_valid_i    (inj_valid_i),
+      .inj_cmd_i      (inj_cmd_i.cmd),
+      .inj_ready_o    (inj_ready_o),
+      .banks_idle_o   (banks_idle_o),
+      .col_o          (col),
+      .col_entry_o    (col_entry),
+      .col_idx_o      (col_idx),
+      .col_col_o      (col_col),
+      .row_o          (row),
+      .row_bank_oh_o  (row_bank_oh)
   );
 
   // BANKS
@@ -136,14 +168,64 @@ module fy_sched
         .pre_i        (on_row && (row.cmd == CMD_PRE)),
         .reserve_i    (row.reserve),
         .reserve_row_i(row.row),
-        .miss_i       (cand[b].miss),
+        .reserve_idx_i(row.idx),
         .rd_i         (on_col && !col.write),
         .wr_i         (on_col && col.write),
-        .col_idx_i    (col_idx),
         .refpb_i      (on_row && (row.cmd == CMD_REFPB)),
         .preab_i      (row.valid && (row.cmd == CMD_PREAB)),
         .state_o      (bank_state[b])
     );
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open_o[b] = bank_state[b].open;
+      bank_row_o[b]  = bank_state[b].row;
+    end
+  end
+
+  // OWNED ROWS
+  // A row opened for an urgent entry is held until that entry's column
+  // command goes. Only a close forced from outside the queue ends it earlier,
+  // and the entry then misses again. The owner is recorded one cycle after its
+  // ACT, which no pick can see because the bank is busy in that cycle. Each
+  // bank keeps its own flag as well, so the pick never ORs the owner vector.
+  logic                   own_pending_q;
+  logic [QUEUE_IDX_W-1:0] own_idx_q;
+  logic [  NUM_BANKS-1:0] own_bank_q;
+  logic [  NUM_BANKS-1:0] closing;
+  logic                   col_owner;
+  logic [      DEPTH-1:0] owner_d;
+  logic [  NUM_BANKS-1:0] owned_d;
+
+  assign closing   = (row.valid && (row.cmd inside {CMD_PRE, CMD_PREAB})) ? row_bank_oh : '0;
+  assign col_owner = |(col_entry & owner_q);
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      owner_d[i] = (owner_q[i] || (own_pending_q && (own_idx_q == QUEUE_IDX_W'(i)))) &&
+          !col_entry[i] && !(|(entry_i[i].bank_oh & closing));
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      owned_d[bank] = (owned_q[bank] || (own_pending_q && own_bank_q[bank])) && !closing[bank] &&
+          !(col.valid && (col.bank == BANK_W'(bank)) && col_owner);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q       <= '0;
+      owned_q       <= '0;
+      own_pending_q <= 1'b0;
+      own_idx_q     <= '0;
+      own_bank_q    <= '0;
+    end else begin
+      owner_q       <= owner_d;
+      owned_q       <= owned_d;
+      own_pending_q <= row.valid && (row.cmd == CMD_ACT) && row.own;
+      own_idx_q     <= row.idx;
+      own_bank_q    <= row_bank_oh;
+    end
   end
 
   // CHANNEL TIMERS
@@ -203,6 +285,22 @@ module fy_sched
 
   assign phy_cmd_o = phy_cmd_q;
 
+  // ROW COMMAND BROADCAST
+  row_cmd_t row_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_cmd_q <= '0;
+    end else begin
+      row_cmd_q.valid   <= row.valid;
+      row_cmd_q.cmd     <= row.valid ? row.cmd : CMD_NOP;
+      row_cmd_q.bank_oh <= row.valid ? row_bank_oh : '0;
+      row_cmd_q.row     <= (row.valid && (row.cmd == CMD_ACT)) ? row.row : '0;
+    end
+  end
+
+  assign row_cmd_o = row_cmd_q;
+
   // WRITE DATA PIPE
   // WDB data arrives the cycle after the pick, together with the WR on the
   // PHY, and is registered once more to sit one cycle behind its command.
@@ -254,7 +352,39 @@ module fy_sched
 
   `FY_ASSERT(a_col_entry_matches, col_valid_o |-> picked_matches, clk_i, rst_ni)
   `FY_ASSERT(a_col_row_open, col_valid_o |-> picked_row_open, clk_i, rst_ni)
+
+  logic owner_valid_ok;
+
+  always_comb begin
+    owner_valid_ok = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (owner_q[i] && !entry_i[i].valid) begin
+        owner_valid_ok = 1'b0;
+      end
+    end
+  end
+
+  `FY_ASSERT(a_owner_valid, owner_valid_ok, clk_i, rst_ni)
+
+  logic [NUM_BANKS-1:0] owner_banks;
+
+  always_comb begin
+    owner_banks = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (owner_q[i]) begin
+        owner_banks = owner_banks | entry_i[i].bank_oh;
+      end
+    end
+  end
+
+  `FY_ASSERT(a_owned_matches_owner, owned_q == owner_banks, clk_i, rst_ni)
 `endif
+  `FY_ASSERT(a_col_entry_picked, col_valid_o |-> (col_entry == (DEPTH'(1) << col_idx_o)), clk_i,
+             rst_ni)
+  `FY_ASSERT(a_own_only_act, row.own |-> row.valid && (row.cmd == CMD_ACT), clk_i, rst_ni)
+  `FY_ASSERT(a_row_cmd_bank,
+             row_cmd_o.valid && (row_cmd_o.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) |-> $onehot
+             (row_cmd_o.bank_oh), clk_i, rst_ni)
   `FY_ASSERT(a_all_bank_alone,
              row.valid && !(row.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) |-> !col.valid, clk_i,
              rst_ni)

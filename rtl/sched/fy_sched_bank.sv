@@ -16,13 +16,9 @@ module fy_sched_bank
     input  logic                          pre_i,
     input  logic                          reserve_i,
     input  logic        [      ROW_W-1:0] reserve_row_i,
-    // The direction of the miss is not needed here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  sched_miss_t                   miss_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [QUEUE_IDX_W-1:0] reserve_idx_i,
     input  logic                          rd_i,
     input  logic                          wr_i,
-    input  logic        [QUEUE_IDX_W-1:0] col_idx_i,
     input  logic                          refpb_i,
     input  logic                          preab_i,
     // STATE
@@ -47,12 +43,8 @@ module fy_sched_bank
   logic [    TIMER_W-1:0] pre_load;
 
   logic [QUEUE_IDX_W-1:0] reserved_idx_q;
-  logic                   owned_q;
-  logic [QUEUE_IDX_W-1:0] owner_q;
-  logic                   owner_served;
 
   assign close = pre_i || preab_i;
-  assign owner_served = (rd_i || wr_i) && (col_idx_i == owner_q);
 
   // TIMER LOADS
   always_comb begin
@@ -92,8 +84,6 @@ module fy_sched_bank
       reserved_q     <= 1'b0;
       reserved_row_q <= '0;
       reserved_idx_q <= '0;
-      owned_q        <= 1'b0;
-      owner_q        <= '0;
     end else begin
       act_count_q <= timer_next(act_count_q, act_load);
       col_count_q <= timer_next(col_count_q, col_load);
@@ -123,18 +113,7 @@ module fy_sched_bank
       end else if (pre_i && reserve_i) begin
         reserved_q     <= 1'b1;
         reserved_row_q <= reserve_row_i;
-        reserved_idx_q <= miss_i.idx;
-      end
-
-      // OWNED ROW
-      // A row opened for an urgent entry is held until that entry's column
-      // command goes. Only a close forced from outside the queue ends it
-      // earlier, and the entry then misses again.
-      if (act_i) begin
-        owned_q <= reserved_q || miss_i.urgent;
-        owner_q <= reserved_q ? reserved_idx_q : miss_i.idx;
-      end else if (close || owner_served) begin
-        owned_q <= 1'b0;
+        reserved_idx_q <= reserve_idx_i;
       end
     end
   end
@@ -151,8 +130,7 @@ module fy_sched_bank
     state_o.idle         = open_q && (idle_close_i != '0) && (idle_count_q >= idle_close_i);
     state_o.reserved     = reserved_q;
     state_o.reserved_row = reserved_row_q;
-    state_o.owned        = owned_q;
-    state_o.owner        = owner_q;
+    state_o.reserved_idx = reserved_idx_q;
   end
 
   // ASSERTIONS
@@ -162,9 +140,6 @@ module fy_sched_bank
   `FY_ASSERT(a_refpb_closed, refpb_i |-> !open_q && (act_count_q == '0), clk_i, rst_ni)
   `FY_ASSERT(a_one_row_command, $onehot0({act_i, pre_i, refpb_i, preab_i}), clk_i, rst_ni)
   `FY_ASSERT(a_reserved_closed, reserved_q |-> !open_q, clk_i, rst_ni)
-  `FY_ASSERT(a_owned_open, owned_q |-> open_q, clk_i, rst_ni)
-  `FY_ASSERT(a_act_for_miss, act_i && !reserved_q |-> miss_i.valid && (miss_i.row == act_row_i),
-             clk_i, rst_ni)
   `FY_ASSERT(a_no_column_with_row, (rd_i || wr_i) |-> !(act_i || pre_i || refpb_i || preab_i),
              clk_i, rst_ni)
 

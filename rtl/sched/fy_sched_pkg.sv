@@ -8,33 +8,21 @@ package fy_sched_pkg;
   localparam int unsigned NUM_BG = 1 << BG_W;
 
   // STAGE ONE RESULTS
+  // Per-bank summary of the registered winner vectors. Entry fields are read
+  // only after the stage-two pick, through the vectors themselves.
   typedef struct packed {
-    logic                   valid;
-    logic [QUEUE_IDX_W-1:0] idx;
-    logic                   urgent;
-    logic                   write;
-    logic [COL_W-1:0]       col;
-    logic [STREAK_W-1:0]    cap;     // row-hit streak cap of its port
-  } sched_hit_t;
-
-  typedef struct packed {
-    logic                   valid;
-    logic [QUEUE_IDX_W-1:0] idx;
-    logic                   urgent;
-    logic                   write;
-    logic [ROW_W-1:0]       row;
-  } sched_miss_t;
-
-  typedef struct packed {
-    sched_hit_t  first;
-    sched_hit_t  second;
-    sched_miss_t miss;
-    logic        older_miss;     // a miss older than the first hit
-    logic        any_hit;        // hit for this direction, or the row's owner
-    logic        any_hit_other;  // hit for the other direction
-    logic        any_entry;
-    logic        oldest_hit;     // holds the oldest hit of the channel
-    logic        oldest_miss;    // holds the oldest miss of the channel
+    logic              first_valid;
+    logic              first_urgent;
+    logic [PORT_W-1:0] first_port;
+    logic              miss_valid;
+    logic              miss_urgent;
+    logic              miss_write;
+    logic              older_miss;     // a miss older than the first hit
+    logic              any_hit;        // hit for this direction, or the row's owner
+    logic              any_hit_other;  // hit for the other direction
+    logic              any_entry;
+    logic              oldest_hit;     // holds the oldest hit of the channel
+    logic              oldest_miss;    // holds the oldest miss of the channel
   } sched_cand_t;
 
   // DIRECTION INPUTS
@@ -51,18 +39,16 @@ package fy_sched_pkg;
 
   // BANK STATE
   typedef struct packed {
-    logic                open;
-    logic [ROW_W-1:0]    row;
-    logic                act_ready;     // ACT or REFpb allowed
-    logic                col_ready;     // tRCD met
-    logic                pre_ready;     // tRAS, tRTP and tWR met
-    logic [STREAK_W-1:0] streak;
-    logic                idle;          // open and untouched for the idle-close time
-    logic                reserved;      // next ACT belongs to an urgent miss
-    logic [ROW_W-1:0]    reserved_row;
-
-    logic                   owned;  // open row held for the urgent entry that opened it
-    logic [QUEUE_IDX_W-1:0] owner;
+    logic                   open;
+    logic [ROW_W-1:0]       row;
+    logic                   act_ready;     // ACT or REFpb allowed
+    logic                   col_ready;     // tRCD met
+    logic                   pre_ready;     // tRAS, tRTP and tWR met
+    logic [STREAK_W-1:0]    streak;
+    logic                   idle;          // open and untouched for the idle-close time
+    logic                   reserved;      // next ACT belongs to an urgent miss
+    logic [ROW_W-1:0]       reserved_row;
+    logic [QUEUE_IDX_W-1:0] reserved_idx;
   } sched_bank_t;
 
   // CHANNEL READINESS
@@ -92,11 +78,13 @@ package fy_sched_pkg;
   } sched_col_issue_t;
 
   typedef struct packed {
-    logic              valid;
-    phy_cmd_e          cmd;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0]  row;
-    logic              reserve;  // PRE forced by an urgent miss
+    logic                   valid;
+    phy_cmd_e               cmd;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
+    logic                   reserve;  // PRE forced by an urgent miss
+    logic [QUEUE_IDX_W-1:0] idx;      // miss served by an ACT or PRE from the queue
+    logic                   own;      // ACT opens the row for the entry idx
   } sched_row_issue_t;
 
   // A programmed value of 0 acts as 1, so both load a counter with zero.

@@ -1,4 +1,4 @@
-// Stage one of the pick: each bank's oldest eligible hits and miss, registered.
+// Stage one of the pick: per-bank winner vectors over the queue, registered.
 module fy_sched_stage1
   import fy_pkg::*;
   import fy_sched_pkg::*;
@@ -7,37 +7,29 @@ module fy_sched_stage1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    input  port_cfg_t      [MAX_PORTS-1:0]            port_cfg_i,
+    // Row, column and slot are read only after the stage-two pick.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  queue_entry_t   [    DEPTH-1:0]            entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [    DEPTH-1:0][DEPTH-1:0] older_i,
-    input  sched_bank_t    [NUM_BANKS-1:0]            bank_i,
+    input  logic           [    DEPTH-1:0]            owner_i,
     input  logic                                      dir_write_i,
     output sched_cand_t    [NUM_BANKS-1:0]            cand_o,
+    output logic           [    DEPTH-1:0]            first_o,
+    output logic           [    DEPTH-1:0]            second_o,
+    output logic           [    DEPTH-1:0]            second_urgent_o,
+    output logic           [   PORT_W-1:0][DEPTH-1:0] second_port_o,
+    output logic           [    DEPTH-1:0]            miss_o,
+    output logic                                      hit_write_o,
     output sched_dir_sum_t                            dir_sum_o
 );
 
   `include "fy_assert.svh"
 
-  localparam int unsigned TreeWidth = 1 << $clog2(DEPTH);
-
-  // Returns {two or more set, any set}, as a balanced tree.
-  function automatic logic [1:0] any_many(input logic [DEPTH-1:0] bits);
-    logic [TreeWidth-1:0] any_level;
-    logic [TreeWidth-1:0] many_level;
-    any_level  = TreeWidth'(bits);
-    many_level = '0;
-    for (int width = TreeWidth >> 1; width >= 1; width = width >> 1) begin
-      for (int k = 0; k < width; k++) begin
-        many_level[k] = many_level[2*k] | many_level[2*k+1] | (any_level[2*k] & any_level[2*k+1]);
-        any_level[k]  = any_level[2*k] | any_level[2*k+1];
-      end
-    end
-    return {many_level[0], any_level[0]};
-  endfunction
-
   // PER-ENTRY CLASSIFICATION
   logic [DEPTH-1:0][BANK_W-1:0] entry_bank;
-  logic [DEPTH-1:0]             row_match;
+  logic [DEPTH-1:0]             valid;
+  logic [DEPTH-1:0]             write;
   logic [DEPTH-1:0]             pending;
   logic [DEPTH-1:0]             urgent;
   logic [DEPTH-1:0]             hit;
@@ -51,42 +43,78 @@ module fy_sched_stage1
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       entry_bank[i] = bank_index(entry_i[i].bg, entry_i[i].bank);
-      row_match[i] = bank_i[entry_bank[i]].open && (bank_i[entry_bank[i]].row == entry_i[i].row);
+      valid[i] = entry_i[i].valid;
+      write[i] = entry_i[i].write;
       pending[i] = entry_i[i].valid && !entry_i[i].issued && entry_i[i].eligible;
       urgent[i] = entry_i[i].valid && entry_i[i].urgent;
       current[i] = (entry_i[i].write == dir_write_i) || urgent[i];
-      hit[i] = pending[i] && row_match[i] && (entry_i[i].write == dir_write_i);
-      hit_other[i] = pending[i] && row_match[i] && (entry_i[i].write != dir_write_i);
-      miss[i] = pending[i] && !row_match[i] && current[i];
-      miss_any[i] = pending[i] && !row_match[i];
+      hit[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write == dir_write_i);
+      hit_other[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write != dir_write_i);
+      miss[i] = pending[i] && !entry_i[i].row_hit && current[i];
+      miss_any[i] = pending[i] && !entry_i[i].row_hit;
       read_waiting[i] = entry_i[i].valid && !entry_i[i].write && !entry_i[i].issued;
-      owns_row[i] = pending[i] && row_match[i] && bank_i[entry_bank[i]].owned &&
-          (bank_i[entry_bank[i]].owner == QUEUE_IDX_W'(i));
+      owns_row[i] = pending[i] && entry_i[i].row_hit && owner_i[i];
     end
   end
 
   // PRECEDENCE
-  // Entry j goes ahead of entry i when it is urgent and i is not, or when both
-  // are in the same urgency class and j is older. Among misses, those of the
-  // current direction go first, so a bank offers a miss of the other
-  // direction only when it has nothing else to open.
+  // Urgent entries go ahead of the others and age orders each class, so a
+  // winner is the oldest entry of the best class its bank holds. The bank
+  // compare is symmetric and is built once per pair.
   logic [DEPTH-1:0][DEPTH-1:0] same_bank;
-  logic [DEPTH-1:0][DEPTH-1:0] ahead;
-  logic [DEPTH-1:0][DEPTH-1:0] miss_ahead;
+  logic [DEPTH-1:0][DEPTH-1:0] older_same;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      for (int j = 0; j < DEPTH; j++) begin
+      same_bank[i][i] = 1'b1;
+      for (int j = i + 1; j < DEPTH; j++) begin
         same_bank[i][j] = (entry_bank[i] == entry_bank[j]);
-        ahead[i][j] = (i != j) && ((urgent[j] && !urgent[i]) ||
-                                   ((urgent[j] == urgent[i]) && older_i[i][j]));
-        miss_ahead[i][j] = (i != j) && ((current[j] && !current[i]) ||
-                                        ((current[j] == current[i]) && ahead[i][j]));
+        same_bank[j][i] = same_bank[i][j];
       end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      older_same[i] = older_i[i] & same_bank[i];
     end
   end
 
+  // BANK CLASSES
+  // Misses rank urgent, then the current direction, then the other one. Each
+  // entry looks up which classes its own bank holds.
+  logic [NUM_BANKS-1:0][DEPTH-1:0] in_bank;
+  logic [NUM_BANKS-1:0]            bank_hit_urgent;
+  logic [NUM_BANKS-1:0]            bank_miss_urgent;
+  logic [NUM_BANKS-1:0]            bank_miss_current;
+  logic [    DEPTH-1:0]            hit_class;
+  logic [    DEPTH-1:0]            miss_class;
+  logic [    DEPTH-1:0]            hit_top;
+  logic [    DEPTH-1:0]            miss_top;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        in_bank[b][i] = entry_i[i].bank_oh[b];
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_hit_urgent[b]   = |(hit & urgent & in_bank[b]);
+      bank_miss_urgent[b]  = |(miss & urgent & in_bank[b]);
+      bank_miss_current[b] = |(miss & in_bank[b]);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      hit_class[i] = hit[i] && (urgent[i] || !(|(entry_i[i].bank_oh & bank_hit_urgent)));
+      miss_class[i] = miss_any[i] &&
+          (urgent[i] || (current[i] && !(|(entry_i[i].bank_oh & bank_miss_urgent))) ||
+           !(|(entry_i[i].bank_oh & bank_miss_current)));
+    end
+
+    // Channel-wide classes for the oldest hit and miss.
+    hit_top  = hit & ((hit & urgent) != '0 ? urgent : '1);
+    miss_top = miss & ((miss & urgent) != '0 ? urgent : '1);
+  end
+
   // WINNERS
+  // The second hit is the oldest of its bank's class once the first is left
+  // out. A bank with a single urgent hit therefore offers no second hit.
   logic [DEPTH-1:0] hit_first;
   logic [DEPTH-1:0] hit_second;
   logic [DEPTH-1:0] miss_first;
@@ -97,107 +125,62 @@ module fy_sched_stage1
   logic [DEPTH-1:0] owner_oldest;
 
   always_comb begin
-    logic [1:0] hit_local;
     for (int i = 0; i < DEPTH; i++) begin
-      hit_local       = any_many(ahead[i] & hit & same_bank[i]);
-      hit_first[i]    = hit[i] && !hit_local[0];
-      hit_second[i]   = hit[i] && hit_local[0] && !hit_local[1];
-      miss_first[i]   = miss_any[i] && !(|(miss_ahead[i] & miss_any & same_bank[i]));
-      older_miss[i]   = |(older_i[i] & miss & same_bank[i]);
-      hit_oldest[i]   = hit[i] && !(|(ahead[i] & hit));
-      miss_oldest[i]  = miss[i] && !(|(ahead[i] & miss));
-      read_oldest[i]  = read_waiting[i] && !(|(older_i[i] & read_waiting));
+      hit_first[i] = hit_class[i] && !(|(older_same[i] & hit_class));
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      hit_second[i] = hit_class[i] && !hit_first[i] && !(|(older_same[i] & hit_class & ~hit_first));
+      miss_first[i] = miss_class[i] && !(|(older_same[i] & miss_class));
+      older_miss[i] = |(older_same[i] & miss);
+      hit_oldest[i] = hit_top[i] && !(|(older_i[i] & hit_top));
+      miss_oldest[i] = miss_top[i] && !(|(older_i[i] & miss_top));
+      read_oldest[i] = read_waiting[i] && !(|(older_i[i] & read_waiting));
       owner_oldest[i] = owns_row[i] && !(|(older_i[i] & owns_row));
     end
   end
 
-  // FIELD COLUMNS
-  // Each field is turned into one vector per bit, so a one-hot select is a
-  // wide AND-OR per bit.
-  logic [QUEUE_IDX_W-1:0][DEPTH-1:0] idx_bits;
-  logic [      COL_W-1:0][DEPTH-1:0] col_bits;
-  logic [      ROW_W-1:0][DEPTH-1:0] row_bits;
-  logic [     PORT_W-1:0][DEPTH-1:0] port_bits;
-  logic [      DEPTH-1:0]            write_bits;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int k = 0; k < QUEUE_IDX_W; k++) begin
-        idx_bits[k][i] = i[k];
-      end
-      for (int k = 0; k < COL_W; k++) begin
-        col_bits[k][i] = entry_i[i].col[k];
-      end
-      for (int k = 0; k < ROW_W; k++) begin
-        row_bits[k][i] = entry_i[i].row[k];
-      end
-      for (int k = 0; k < PORT_W; k++) begin
-        port_bits[k][i] = entry_i[i].port[k];
-      end
-      write_bits[i] = entry_i[i].write;
-    end
-  end
-
-  // PER-BANK SELECT
+  // PER-BANK SUMMARY
+  // Every flag is an OR over one bank's entries of a single bit per entry.
+  // The channel's oldest hit and oldest miss are single entries, so their
+  // banks are encoded and decoded instead.
+  logic        [   PORT_W-1:0][DEPTH-1:0] port_bit;
+  logic        [   BANK_W-1:0]            oldest_hit_bank;
+  logic        [   BANK_W-1:0]            oldest_miss_bank;
   sched_cand_t [NUM_BANKS-1:0]            cand_d;
-  logic        [NUM_BANKS-1:0][DEPTH-1:0] first_sel;
-  logic        [NUM_BANKS-1:0][DEPTH-1:0] second_sel;
-  logic        [NUM_BANKS-1:0][DEPTH-1:0] miss_sel;
 
   always_comb begin
-    logic [ DEPTH-1:0] in_bank;
-    logic [ DEPTH-1:0] sel_first;
-    logic [ DEPTH-1:0] sel_second;
-    logic [ DEPTH-1:0] sel_miss;
-    logic [PORT_W-1:0] first_port;
-    logic [PORT_W-1:0] second_port;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        in_bank[i] = entry_i[i].valid && (entry_bank[i] == BANK_W'(b));
-      end
-      first_sel[b] = hit_first & in_bank;
-      second_sel[b] = hit_second & in_bank;
-      miss_sel[b] = miss_first & in_bank;
-      sel_first = first_sel[b];
-      sel_second = second_sel[b];
-      sel_miss = miss_sel[b];
-
-      cand_d[b] = '0;
-      cand_d[b].first.valid = |sel_first;
-      cand_d[b].first.urgent = |(sel_first & urgent);
-      cand_d[b].first.write = |(sel_first & write_bits);
-      cand_d[b].second.valid = |sel_second;
-      cand_d[b].second.urgent = |(sel_second & urgent);
-      cand_d[b].second.write = |(sel_second & write_bits);
-      cand_d[b].miss.valid = |sel_miss;
-      cand_d[b].miss.urgent = |(sel_miss & urgent);
-      cand_d[b].miss.write = |(sel_miss & write_bits);
-      for (int k = 0; k < QUEUE_IDX_W; k++) begin
-        cand_d[b].first.idx[k]  = |(sel_first & idx_bits[k]);
-        cand_d[b].second.idx[k] = |(sel_second & idx_bits[k]);
-        cand_d[b].miss.idx[k]   = |(sel_miss & idx_bits[k]);
-      end
-      for (int k = 0; k < COL_W; k++) begin
-        cand_d[b].first.col[k]  = |(sel_first & col_bits[k]);
-        cand_d[b].second.col[k] = |(sel_second & col_bits[k]);
-      end
-      for (int k = 0; k < ROW_W; k++) begin
-        cand_d[b].miss.row[k] = |(sel_miss & row_bits[k]);
-      end
+    oldest_hit_bank  = '0;
+    oldest_miss_bank = '0;
+    for (int i = 0; i < DEPTH; i++) begin
       for (int k = 0; k < PORT_W; k++) begin
-        first_port[k]  = |(sel_first & port_bits[k]);
-        second_port[k] = |(sel_second & port_bits[k]);
+        port_bit[k][i] = entry_i[i].port[k];
       end
-      cand_d[b].first.cap = port_cfg_i[first_port].hit_cap;
-      cand_d[b].second.cap = port_cfg_i[second_port].hit_cap;
-      cand_d[b].older_miss = |(sel_first & older_miss);
+      if (hit_oldest[i]) begin
+        oldest_hit_bank = oldest_hit_bank | entry_bank[i];
+      end
+      if (miss_oldest[i]) begin
+        oldest_miss_bank = oldest_miss_bank | entry_bank[i];
+      end
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cand_d[b]              = '0;
+      cand_d[b].first_valid  = |(hit_first & in_bank[b]);
+      cand_d[b].first_urgent = bank_hit_urgent[b];
+      for (int k = 0; k < PORT_W; k++) begin
+        cand_d[b].first_port[k] = |(hit_first & port_bit[k] & in_bank[b]);
+      end
+      cand_d[b].miss_valid    = |(miss_any & in_bank[b]);
+      cand_d[b].miss_urgent   = bank_miss_urgent[b];
+      cand_d[b].miss_write    = |(miss_first & write & in_bank[b]);
+      cand_d[b].older_miss    = |(hit_first & older_miss & in_bank[b]);
       // The owner of the open row counts as a hit in either direction, so no
       // queue or refresh PRE closes the row before its column command.
-      cand_d[b].any_hit = |((hit | owns_row) & in_bank);
-      cand_d[b].any_hit_other = |(hit_other & in_bank);
-      cand_d[b].any_entry = |in_bank;
-      cand_d[b].oldest_hit = |(hit_oldest & in_bank);
-      cand_d[b].oldest_miss = |(miss_oldest & in_bank);
+      cand_d[b].any_hit       = |((hit | owns_row) & in_bank[b]);
+      cand_d[b].any_hit_other = |(hit_other & in_bank[b]);
+      cand_d[b].any_entry     = |(valid & in_bank[b]);
+      cand_d[b].oldest_hit    = (hit_oldest != '0) && (oldest_hit_bank == BANK_W'(b));
+      cand_d[b].oldest_miss   = (miss_oldest != '0) && (oldest_miss_bank == BANK_W'(b));
     end
   end
 
@@ -218,38 +201,59 @@ module fy_sched_stage1
     dir_sum_d.urgent_write        = |(write_ready & urgent);
     dir_sum_d.read_blocked        = |(read_waiting & ~read_ready);
     dir_sum_d.oldest_read_blocked = |(read_oldest & ~read_ready);
-    dir_sum_d.owner_read          = |(owner_oldest & ~write_bits);
-    dir_sum_d.owner_write         = |(owner_oldest & write_bits);
+    dir_sum_d.owner_read          = |(owner_oldest & ~write);
+    dir_sum_d.owner_write         = |(owner_oldest & write);
   end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_o    <= '0;
-      dir_sum_o <= '0;
+      cand_o          <= '0;
+      first_o         <= '0;
+      second_o        <= '0;
+      second_urgent_o <= '0;
+      second_port_o   <= '0;
+      miss_o          <= '0;
+      hit_write_o     <= 1'b0;
+      dir_sum_o       <= '0;
     end else begin
-      cand_o    <= cand_d;
-      dir_sum_o <= dir_sum_d;
+      cand_o          <= cand_d;
+      first_o         <= hit_first;
+      second_o        <= hit_second;
+      second_urgent_o <= hit_second & urgent;
+      for (int k = 0; k < PORT_W; k++) begin
+        second_port_o[k] <= hit_second & port_bit[k];
+      end
+      miss_o      <= miss_first;
+      hit_write_o <= dir_write_i;
+      dir_sum_o   <= dir_sum_d;
     end
   end
 
   // ASSERTIONS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert_bank
-    `FY_ASSERT(a_first_unique, $onehot0(first_sel[b]), clk_i, rst_ni)
-    `FY_ASSERT(a_second_unique, $onehot0(second_sel[b]), clk_i, rst_ni)
-    `FY_ASSERT(a_miss_unique, $onehot0(miss_sel[b]), clk_i, rst_ni)
-    `FY_ASSERT(a_second_needs_first, cand_o[b].second.valid |-> cand_o[b].first.valid, clk_i,
+    `FY_ASSERT(a_first_unique, $onehot0(hit_first & in_bank[b]), clk_i, rst_ni)
+    `FY_ASSERT(a_second_unique, $onehot0(hit_second & in_bank[b]), clk_i, rst_ni)
+    `FY_ASSERT(a_miss_unique, $onehot0(miss_first & in_bank[b]), clk_i, rst_ni)
+    `FY_ASSERT(a_second_needs_first, |(hit_second & in_bank[b]) |-> |(hit_first & in_bank[b]),
+               clk_i, rst_ni)
+    `FY_ASSERT(a_first_urgent_valid, cand_o[b].first_urgent |-> cand_o[b].first_valid, clk_i,
                rst_ni)
-    `FY_ASSERT(a_second_differs,
-               cand_o[b].second.valid |-> (cand_o[b].second.idx != cand_o[b].first.idx), clk_i,
+    `FY_ASSERT(a_miss_urgent_valid, cand_o[b].miss_urgent |-> cand_o[b].miss_valid, clk_i, rst_ni)
+    `FY_ASSERT(a_miss_valid_first, cand_d[b].miss_valid == |(miss_first & in_bank[b]), clk_i,
                rst_ni)
-    `FY_ASSERT(a_miss_urgent_valid, cand_o[b].miss.urgent |-> cand_o[b].miss.valid, clk_i, rst_ni)
   end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_assert_entry
     `FY_ASSERT(a_age_irreflexive, entry_i[i].valid |-> !older_i[i][i], clk_i, rst_ni)
+    `FY_ASSERT(a_bank_onehot,
+               entry_i[i].valid |-> (entry_i[i].bank_oh == NUM_BANKS'(1) << entry_bank[i]), clk_i,
+               rst_ni)
   end
 
+  `FY_ASSERT(a_first_second_apart, (first_o & second_o) == '0, clk_i, rst_ni)
+  `FY_ASSERT(a_one_oldest_hit, $onehot0(hit_oldest), clk_i, rst_ni)
+  `FY_ASSERT(a_one_oldest_miss, $onehot0(miss_oldest), clk_i, rst_ni)
   `FY_ASSERT(a_one_oldest_owner, $onehot0(owner_oldest), clk_i, rst_ni)
 
 endmodule

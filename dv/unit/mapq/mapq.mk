@@ -1,12 +1,14 @@
 # COMMAND QUEUE UNIT BENCH
 # Three builds: the shipped depth without and with a real-time port, and a
 # small queue that fills often. A run passes only when it prints TEST PASSED.
+# Every test checks the row-hit bit of each valid entry in every cycle, and
+# rowhit fails unless row commands met admissions in both orders.
 UNIT_MAPQ_DIR := $(BUILD)/mapq
 UNIT_MAPQ_RTL := rtl/common/fy_pkg.sv rtl/common/fy_ram_1r1w.sv rtl/mapq/fy_mapq_alloc.sv \
 	rtl/mapq/fy_mapq_age.sv rtl/mapq/fy_mapq_dep.sv rtl/mapq/fy_mapq_urgency.sv rtl/mapq/fy_mapq.sv
 UNIT_MAPQ_TB := dv/unit/mapq/tb_fy_mapq.sv
 UNIT_MAPQ_SEEDS ?= 1 2 3
-UNIT_MAPQ_TESTS := reuse retry random errors urgency full reset
+UNIT_MAPQ_TESTS := reuse retry random errors urgency full reset rowhit
 
 
 .PHONY: unit-mapq lint-mapq

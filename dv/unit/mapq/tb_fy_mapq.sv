@@ -27,26 +27,29 @@ module tb_fy_mapq;
   always #(Period / 2) clk = ~clk;
 
   // DUT
-  ctrl_cfg_t                   cfg;
-  logic                        adm_valid;
-  mem_req_t                    adm;
-  logic                        space_gen;
-  logic                        space_rt;
-  entries_t                    entry;
-  matrix_t                     older;
-  logic      [  QUEUE_IDX_W:0] write_count;
-  logic      [  QUEUE_IDX_W:0] read_count;
-  logic                        empty;
-  logic                        col_valid;
-  logic      [QUEUE_IDX_W-1:0] col_idx;
-  logic                        done_valid;
-  logic      [QUEUE_IDX_W-1:0] done_idx;
-  logic                        rearm_valid;
-  logic      [QUEUE_IDX_W-1:0] rearm_idx;
-  logic                        wdb_rd_en;
-  logic      [QUEUE_IDX_W-1:0] wdb_rd_idx;
-  logic      [ AXI_DATA_W-1:0] wdb_rd_data;
-  logic      [ AXI_STRB_W-1:0] wdb_rd_strb;
+  ctrl_cfg_t                              cfg;
+  logic                                   adm_valid;
+  mem_req_t                               adm;
+  logic                                   space_gen;
+  logic                                   space_rt;
+  entries_t                               entry;
+  matrix_t                                older;
+  logic      [  QUEUE_IDX_W:0]            write_count;
+  logic      [  QUEUE_IDX_W:0]            read_count;
+  logic                                   empty;
+  logic                                   col_valid;
+  logic      [QUEUE_IDX_W-1:0]            col_idx;
+  logic                                   done_valid;
+  logic      [QUEUE_IDX_W-1:0]            done_idx;
+  logic                                   rearm_valid;
+  logic      [QUEUE_IDX_W-1:0]            rearm_idx;
+  logic                                   wdb_rd_en;
+  logic      [QUEUE_IDX_W-1:0]            wdb_rd_idx;
+  logic      [ AXI_DATA_W-1:0]            wdb_rd_data;
+  logic      [ AXI_STRB_W-1:0]            wdb_rd_strb;
+  row_cmd_t                               row_cmd;
+  logic      [  NUM_BANKS-1:0]            bank_open;
+  logic      [  NUM_BANKS-1:0][ROW_W-1:0] bank_row;
 
   fy_mapq #(
       .DEPTH  (DEPTH),
@@ -73,7 +76,10 @@ module tb_fy_mapq;
       .wdb_rd_en_i  (wdb_rd_en),
       .wdb_rd_idx_i (wdb_rd_idx),
       .wdb_rd_data_o(wdb_rd_data),
-      .wdb_rd_strb_o(wdb_rd_strb)
+      .wdb_rd_strb_o(wdb_rd_strb),
+      .row_cmd_i    (row_cmd),
+      .bank_open_i  (bank_open),
+      .bank_row_i   (bank_row)
   );
 
   // The dependency matrix is compared bit for bit with the model.
@@ -130,17 +136,18 @@ module tb_fy_mapq;
       logic [AXI_STRB_W-1:0] strb;
     } model_entry_t;
 
-    model_entry_t                     slot              [DEPTH];
-    bit                               dep               [DEPTH] [DEPTH];
-    bit                               urgent            [DEPTH];
-    bit                               left_last_cycle   [DEPTH];
+    model_entry_t                     slot                                          [DEPTH];
+    bit                               dep                                           [DEPTH] [DEPTH];
+    bit                               urgent                                        [DEPTH];
+    bit                               left_last_cycle                               [DEPTH];
+    bit                               row_hit                                       [DEPTH];
     longint unsigned                  next_seq;
-    phy_read_t                        phy_queue         [    $];
+    phy_read_t                        phy_queue                                     [    $];
     bit                               wdb_expect;
     int unsigned                      wdb_expect_idx;
     logic            [AXI_DATA_W-1:0] wdb_expect_data;
     logic            [AXI_STRB_W-1:0] wdb_expect_strb;
-    string                            messages          [    $];
+    string                            messages                                      [    $];
 
     // settings of the behavioural scheduler and PHY
     int unsigned                      err_percent;
@@ -161,6 +168,7 @@ module tb_fy_mapq;
     int unsigned                      full_cycles;
     int unsigned                      reserve_cycles;
     int unsigned                      checks;
+    int unsigned                      hit_checks;  // valid entries seen as row hits
 
     function new();
       next_seq = 0;
@@ -180,6 +188,7 @@ module tb_fy_mapq;
       full_cycles = 0;
       reserve_cycles = 0;
       checks = 0;
+      hit_checks = 0;
       reset();
     endfunction
 
@@ -188,6 +197,7 @@ module tb_fy_mapq;
         dropped += slot[i].valid ? 1 : 0;
         slot[i].valid = 1'b0;
         urgent[i] = 1'b0;
+        row_hit[i] = 1'b0;
         left_last_cycle[i] = 1'b0;
         for (int j = 0; j < DEPTH; j++) begin
           dep[i][j] = 1'b0;
@@ -293,6 +303,16 @@ module tb_fy_mapq;
             (entry[i].col !== slot[i].block.col)) begin
           messages.push_back($sformatf("entry %0d fields differ from the admitted request", i));
         end
+        if (entry[i].bank_oh !== (NUM_BANKS'(1) << bank_index(
+                slot[i].block.bg, slot[i].block.bank
+            ))) begin
+          messages.push_back($sformatf("entry %0d bank vector %b", i, entry[i].bank_oh));
+        end
+        if (entry[i].row_hit !== row_hit[i]) begin
+          messages.push_back($sformatf(
+                             "entry %0d row hit %b, expected %b", i, entry[i].row_hit, row_hit[i]));
+        end
+        hit_checks += row_hit[i] ? 1 : 0;
         if (entry[i].issued !== slot[i].issued) begin
           messages.push_back(
               $sformatf("entry %0d issued %b, expected %b", i, entry[i].issued, slot[i].issued));
@@ -380,11 +400,29 @@ module tb_fy_mapq;
     endfunction
 
     // UPDATE
-    function void step(input cycle_in_t in, input ctrl_cfg_t cfg, input longint unsigned c);
+    function void step(input cycle_in_t in, input ctrl_cfg_t cfg, input longint unsigned c,
+                       input row_cmd_t row_cmd, input logic [NUM_BANKS-1:0] open,
+                       input logic [NUM_BANKS-1:0][ROW_W-1:0] rows);
       bit leave[DEPTH];
       bit next_urgent[DEPTH];
       dram_addr_t block;
       int n;
+
+      // row hits, from last cycle's row command and the live table
+      if (row_cmd.valid) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (!slot[i].valid || !row_cmd.bank_oh[bank_index(
+                  slot[i].block.bg, slot[i].block.bank
+              )]) begin
+            continue;
+          end
+          if (row_cmd.cmd == CMD_ACT) begin
+            row_hit[i] = (slot[i].block.row == row_cmd.row);
+          end else if (row_cmd.cmd inside {CMD_PRE, CMD_PREAB, CMD_REFPB, CMD_REFAB}) begin
+            row_hit[i] = 1'b0;
+          end
+        end
+      end
 
       for (int i = 0; i < DEPTH; i++) begin
         leave[i] = (in.col && (in.col_idx == i) && slot[i].write) ||
@@ -483,6 +521,8 @@ module tb_fy_mapq;
         slot[n].wait_bound = 32'(cfg.queue_wait_bound);
         slot[n].data = in.req.data;
         slot[n].strb = in.req.strb;
+        row_hit[n] = open[bank_index(block.bg, block.bank)] &&
+            (rows[bank_index(block.bg, block.bank)] == block.row);
         admitted++;
       end
 
@@ -560,6 +600,110 @@ module tb_fy_mapq;
   int unsigned resets_done = 0;
   bit grant_pending = 1'b0;
   mem_req_t grant_req;
+  int unsigned row_cmd_percent = 10;
+
+  // SCHEDULER ROW SIDE
+  // The live open-row table changes at the edge that ends the pick cycle,
+  // and the row command is broadcast in the cycle after its pick. Row
+  // commands go to the banks of the pool and, often, to the bank of the
+  // request being admitted.
+  bit table_open[NUM_BANKS];
+  logic [ROW_W-1:0] table_row[NUM_BANKS];
+  row_cmd_t row_cmd_now;  // broadcast in this cycle
+  int unsigned act_with_admit;  // ACT to its row picked in an admission cycle
+  int unsigned pre_with_admit;  // PRE of its row picked in an admission cycle
+  int unsigned admit_after_act;  // admission while an ACT to its bank is broadcast
+  int unsigned admit_after_pre;
+
+  function automatic void table_clear();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      table_open[b] = 1'b0;
+      table_row[b]  = '0;
+    end
+    row_cmd_now = '0;
+  endfunction
+
+  function automatic row_cmd_t row_pick(input cycle_in_t in);
+    row_cmd_t   pick;
+    dram_addr_t block;
+    bit         any_open;
+    int         b;
+
+    pick = '0;
+    if ($urandom_range(99) >= row_cmd_percent) begin
+      return pick;
+    end
+    if (in.adm && ($urandom_range(1) == 0)) begin
+      block = model.decode(in.req.baddr, cfg.hash_en);
+    end else begin
+      block = model.decode(pool[$urandom_range(PoolSize-1)], cfg.hash_en);
+    end
+    b = int'(bank_index(block.bg, block.bank));
+    any_open = 1'b0;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      any_open |= table_open[k];
+    end
+    pick.valid = 1'b1;
+    case ($urandom_range(
+        11
+    ))
+      0: begin
+        pick.cmd     = any_open ? CMD_PREAB : CMD_REFAB;
+        pick.bank_oh = '1;
+      end
+      1: begin
+        pick.cmd = CMD_MRW;  // no bank
+      end
+      default: begin
+        pick.bank_oh = NUM_BANKS'(1) << b;
+        if (table_open[b]) begin
+          pick.cmd = CMD_PRE;
+        end else if ($urandom_range(4) == 0) begin
+          pick.cmd = CMD_REFPB;
+        end else begin
+          pick.cmd = CMD_ACT;
+          pick.row = ($urandom_range(3) == 0) ? block.row ^ ROW_W'(1) : block.row;
+        end
+      end
+    endcase
+    return pick;
+  endfunction
+
+  // Runs after the model step of a cycle, and moves the row side to the next.
+  function automatic void row_advance(input cycle_in_t in);
+    row_cmd_t   pick;
+    dram_addr_t block;
+    int         b;
+
+    pick = row_pick(in);
+    if (in.adm) begin
+      block = model.decode(in.req.baddr, cfg.hash_en);
+      b = int'(bank_index(block.bg, block.bank));
+      if (pick.valid && pick.bank_oh[b] && (pick.cmd == CMD_ACT) && (pick.row == block.row)) begin
+        act_with_admit++;
+      end
+      if (pick.valid && pick.bank_oh[b] && (pick.cmd == CMD_PRE) && (table_row[b] == block.row))
+        begin
+        pre_with_admit++;
+      end
+      if (row_cmd_now.valid && row_cmd_now.bank_oh[b]) begin
+        admit_after_act += (row_cmd_now.cmd == CMD_ACT) ? 1 : 0;
+        admit_after_pre += (row_cmd_now.cmd inside {CMD_PRE, CMD_PREAB}) ? 1 : 0;
+      end
+    end
+
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if (pick.valid && pick.bank_oh[k]) begin
+        if (pick.cmd == CMD_ACT) begin
+          table_open[k] = 1'b1;
+          table_row[k]  = pick.row;
+        end else if (pick.cmd inside {CMD_PRE, CMD_PREAB}) begin
+          table_open[k] = 1'b0;
+        end
+      end
+    end
+    row_cmd_now = pick;
+  endfunction
 
   // REQUESTS
   function automatic mem_req_t new_request();
@@ -628,6 +772,11 @@ module tb_fy_mapq;
     done_idx = QUEUE_IDX_W'(in.done_idx);
     rearm_valid = in.rearm;
     rearm_idx = QUEUE_IDX_W'(in.rearm_idx);
+    row_cmd = row_cmd_now;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b] = table_open[b];
+      bank_row[b]  = table_row[b];
+    end
   endtask
 
   function automatic logic [DEPTH-1:0] eligible_now();
@@ -652,8 +801,9 @@ module tb_fy_mapq;
     if (in.col) begin
       model.check_pick(in.col_idx);
     end
-    model.step(in, cfg, cycle);
+    model.step(in, cfg, cycle, row_cmd, bank_open, bank_row);
     report();
+    row_advance(in);
     @(negedge clk);
     cycle++;
   endtask
@@ -674,8 +824,9 @@ module tb_fy_mapq;
     if (in.col) begin
       model.check_pick(in.col_idx);
     end
-    model.step(in, cfg, cycle);
+    model.step(in, cfg, cycle, row_cmd, bank_open, bank_row);
     report();
+    row_advance(in);
     grant_pending = 1'b0;
     if (admit_ok && ($urandom_range(99) < adm_percent)) begin
       req = new_request();
@@ -698,6 +849,7 @@ module tb_fy_mapq;
     idle = '{default: '0};
     #(Period / 4);
     rst_n = 1'b0;
+    table_clear();
     drive(idle);
     model.reset();
     resets_done++;
@@ -993,6 +1145,11 @@ module tb_fy_mapq;
     cfg.queue_wait_bound = ($urandom_range(1) == 0) ? 16'd0 : 16'($urandom_range(20, 300));
     cfg.rt_reserve = HasRt ? QUEUE_IDX_W'($urandom_range(0, DEPTH / 4)) : '0;
     new_pool();
+    table_clear();
+    act_with_admit = 0;
+    pre_with_admit = 0;
+    admit_after_act = 0;
+    admit_after_pre = 0;
     idle = '{default: '0};
     drive(idle);
 
@@ -1017,6 +1174,9 @@ module tb_fy_mapq;
       end
       "reset": begin
         reset_percent = 60;
+      end
+      "rowhit": begin
+        row_cmd_percent = 40;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1075,6 +1235,14 @@ module tb_fy_mapq;
     end
     if ((test_name == "reset") && (resets_done == 0)) begin
       error("reset test saw no reset");
+    end
+    $display(
+        "row hits checked %0d; ACT %0d and PRE %0d of its row picked with an admission, admissions with an ACT %0d or PRE %0d broadcast",
+        model.hit_checks, act_with_admit, pre_with_admit, admit_after_act, admit_after_pre);
+    if ((test_name == "rowhit") && ((model.hit_checks == 0) || (act_with_admit == 0) ||
+                                    (pre_with_admit == 0) || (admit_after_act == 0) ||
+                                    (admit_after_pre == 0))) begin
+      error("rowhit test missed a row command case");
     end
 
     if ((errors == 0) && (model.checks > 0)) begin

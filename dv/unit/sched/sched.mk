@@ -9,6 +9,8 @@ UNIT_SCHED_MIX_SEEDS ?= 1 2 3 4 5 6 7 8
 UNIT_SCHED_RESET_SEEDS ?= 1 2 3
 UNIT_SCHED_ROWFIGHT_SEEDS ?= 1 2 3 4
 UNIT_SCHED_REFRESET_SEEDS ?= 1 2 3
+UNIT_SCHED_ALLBANK_SEEDS ?= 1 2 3
+UNIT_SCHED_RESET_OPEN_SEEDS ?= 1 2 3
 
 
 .PHONY: unit-sched lint-sched
@@ -30,13 +32,21 @@ lint-sched:
 # of one bank were queued together. prepare fails unless a bank with only
 # writes queued is opened before the read phase ends, and refreset unless a
 # refresh pending at reset release reaches the PHY in the second cycle.
+# admit_act and admit_pre fail unless a request is admitted in the pick
+# cycle of an ACT or PRE of its row, and admit_pre also when a read alone in
+# its bank waits more than 300 cycles. b2b_winners fails unless one bank
+# takes its first and second hit on consecutive cycles, allbank unless PREab
+# and REFab from both sources meet queued work, and reset_open unless
+# requests reach rows that were open at the reset. act_rcd and dir_c2 fail on
+# any missing round.
+# The optional fourth argument tells runs of one test and seed apart.
 define unit_sched_run
-	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2).log; \
+	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2)$(4).log; \
 	$(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
-	  || { tail -n 20 $$log; echo "unit-sched $(1) seed $(2): FAIL"; exit 1; }; \
-	grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-sched $(1) seed $(2): FAIL"; exit 1; }; \
+	  || { tail -n 20 $$log; echo "unit-sched $(1)$(4) seed $(2): FAIL"; exit 1; }; \
+	grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-sched $(1)$(4) seed $(2): FAIL"; exit 1; }; \
 	grep '^column commands' $$log; \
-	echo "unit-sched $(1) seed $(2): PASS"
+	echo "unit-sched $(1)$(4) seed $(2): PASS"
 endef
 
 unit-sched: $(UNIT_SCHED_BIN)
@@ -50,3 +60,10 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; $(call unit_sched_run,rowfight,5,+cycles=20000 +queue_wait=64)
 	@set -e; $(call unit_sched_run,prepare,1,+cycles=2000)
 	@set -e; for s in $(UNIT_SCHED_REFRESET_SEEDS); do $(call unit_sched_run,refreset,$$s,+cycles=20000); done
+	@set -e; $(call unit_sched_run,admit_act,1,+cycles=20000)
+	@set -e; $(call unit_sched_run,admit_pre,1,+cycles=2000)
+	@set -e; $(call unit_sched_run,b2b_winners,1,+cycles=5000)
+	@set -e; for sp in 0 1 2; do $(call unit_sched_run,act_rcd,1,+cycles=2000 +sp=$$sp,_sp$$sp); done
+	@set -e; for s in $(UNIT_SCHED_ALLBANK_SEEDS); do $(call unit_sched_run,allbank,$$s,+cycles=20000); done
+	@set -e; for s in $(UNIT_SCHED_RESET_OPEN_SEEDS); do $(call unit_sched_run,reset_open,$$s,+cycles=20000); done
+	@set -e; $(call unit_sched_run,dir_c2,1,+cycles=2000)

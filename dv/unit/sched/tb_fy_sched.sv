@@ -47,6 +47,9 @@ module tb_fy_sched;
   logic                                      phy_wr_valid;
   logic         [ AXI_DATA_W-1:0]            phy_wr_data;
   logic         [ AXI_STRB_W-1:0]            phy_wr_strb;
+  row_cmd_t                                  row_cmd;
+  logic         [  NUM_BANKS-1:0]            bank_open_live;
+  logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row_live;
 
   fy_sched #(
       .DEPTH(DEPTH)
@@ -82,7 +85,10 @@ module tb_fy_sched;
       .phy_cmd_o     (phy_cmd),
       .phy_wr_valid_o(phy_wr_valid),
       .phy_wr_data_o (phy_wr_data),
-      .phy_wr_strb_o (phy_wr_strb)
+      .phy_wr_strb_o (phy_wr_strb),
+      .row_cmd_o     (row_cmd),
+      .bank_open_o   (bank_open_live),
+      .bank_row_o    (bank_row_live)
   );
 
   // TEST KNOBS
@@ -186,6 +192,26 @@ module tb_fy_sched;
           request.addr = '{row: 16'h0123, bank: 2'd1, bg: 2'd2, col: COL_W'(k)};
           pending_requests.push_back(request);
         end
+      end else if (test_name == "b2b_winners") begin
+        // Reads to two banks of different groups, one row each.
+        for (int k = 0; k < 16; k++) begin
+          if ($urandom_range(0, 3) != 0) begin
+            request.addr = '{row: 16'h0123, bank: 2'd2, bg: 2'd1, col: COL_W'($urandom)};
+          end else begin
+            request.addr = '{row: 16'h0456, bank: 2'd3, bg: 2'd2, col: COL_W'($urandom)};
+          end
+          pending_requests.push_back(request);
+        end
+      end else if (test_name == "admit_act") begin
+        // Reads in runs of one to six to one of two rows in one of two banks,
+        // so row commands meet admissions to the same row.
+        request.port = $urandom_range(0, MAX_PORTS - 1);
+        request.addr = bank_address(($urandom_range(0, 1) == 0) ? 2 : 13,
+                                    ROW_W'(16'h0200 + $urandom_range(0, 1)), 0);
+        for (int k = $urandom_range(1, 6); k > 0; k--) begin
+          request.addr.col = COL_W'($urandom);
+          pending_requests.push_back(request);
+        end
       end else if (test_name == "rowfight") begin
         // One bank, rows 40 to 45, 1 to 4 bursts, 60% reads. With a short
         // queue wait most reads turn urgent as misses to different rows.
@@ -237,6 +263,7 @@ module tb_fy_sched;
   bit                      q_issued   [DEPTH];
   bit                      q_retried  [DEPTH];
   bit                      q_urgent   [DEPTH];
+  bit                      q_row_hit  [DEPTH];
   int unsigned             q_port     [DEPTH];
   dram_addr_t              q_addr     [DEPTH];
   longint                  q_stamp    [DEPTH];
@@ -250,18 +277,70 @@ module tb_fy_sched;
   return_t                 returns    [    $];
   bit                      hold_model;
 
+  // ADMISSIONS MET BY A ROW COMMAND
+  typedef struct {
+    int               idx;
+    longint           stamp;
+    int               bank;
+    logic [ROW_W-1:0] row;
+  } admission_t;
+
+  admission_t admitted_now     [$];  // at this edge
+  admission_t admitted_last    [$];  // at the last edge
+  admission_t act_watch        [$];
+  admission_t pre_watch        [$];
+  longint     act_same_cycle;
+  longint     pre_same_cycle;
+  longint     act_watch_served;
+  longint     pre_watch_served;
+
   function automatic bit same_block(input dram_addr_t a, input dram_addr_t b);
     return a == b;
   endfunction
 
   function automatic void queue_clear();
     for (int i = 0; i < DEPTH; i++) begin
-      q_valid[i]  = 1'b0;
-      q_issued[i] = 1'b0;
-      q_urgent[i] = 1'b0;
-      q_deps[i]   = '0;
+      q_valid[i]   = 1'b0;
+      q_issued[i]  = 1'b0;
+      q_urgent[i]  = 1'b0;
+      q_row_hit[i] = 1'b0;
+      q_deps[i]    = '0;
     end
     returns.delete();
+    admitted_now.delete();
+    admitted_last.delete();
+    act_watch.delete();
+    pre_watch.delete();
+  endfunction
+
+  function automatic int entry_bank(input int i);
+    return int'(bank_index(q_addr[i].bg, q_addr[i].bank));
+  endfunction
+
+  // ROW-HIT BITS
+  // An admission compares against the live table. In the cycle after a row
+  // command, the entries of its banks are rewritten from the broadcast, the
+  // one admitted in the pick cycle included.
+  function automatic bit table_hit(input dram_addr_t addr);
+    int b;
+    b = int'(bank_index(addr.bg, addr.bank));
+    return bank_open_live[b] && (bank_row_live[b] == addr.row);
+  endfunction
+
+  function automatic void row_hit_rewrite();
+    if (!row_cmd.valid) return;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (!q_valid[i] || !row_cmd.bank_oh[entry_bank(i)]) continue;
+      if (row_cmd.cmd == CMD_ACT) begin
+        q_row_hit[i] = (q_addr[i].row == row_cmd.row);
+      end else if (row_cmd.cmd inside {CMD_PRE, CMD_PREAB, CMD_REFPB, CMD_REFAB}) begin
+        q_row_hit[i] = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic bit pending_hit(input int i);
+    return q_valid[i] && !q_issued[i] && (q_deps[i] == 0) && q_row_hit[i];
   endfunction
 
   function automatic bit bank_has_entry(input int b);
@@ -609,6 +688,183 @@ module tb_fy_sched;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // ROW COMMAND BROADCAST AND OPEN-ROW TABLE
+  // The broadcast repeats the row slot of the PHY, and the live table holds
+  // every row command seen there. Without a broadcast, the bench's row-hit
+  // bits must agree with the live table.
+  function automatic void row_table_check();
+    int b;
+    b = int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank));
+    if ((row_cmd.valid != (phy_cmd[0].cmd != CMD_NOP)) ||
+        (row_cmd.valid && (row_cmd.cmd != phy_cmd[0].cmd))) begin
+      fail($sformatf(
+           "row broadcast %s (valid %b) with %s on the PHY",
+           row_cmd.cmd.name(),
+           row_cmd.valid,
+           phy_cmd[0].cmd.name()
+           ));
+    end else if (row_cmd.valid) begin
+      if ((row_cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) &&
+          (row_cmd.bank_oh != (NUM_BANKS'(1) << b))) begin
+        fail($sformatf(
+             "%s broadcast to banks %b, bank %0d on the PHY", row_cmd.cmd.name(), row_cmd.bank_oh, b
+             ));
+      end
+      if ((row_cmd.cmd inside {CMD_PREAB, CMD_REFAB}) && (row_cmd.bank_oh != '1)) begin
+        fail($sformatf("%s broadcast to banks %b", row_cmd.cmd.name(), row_cmd.bank_oh));
+      end
+      if ((row_cmd.cmd == CMD_ACT) && (row_cmd.row != phy_cmd[0].row)) begin
+        fail($sformatf("ACT broadcast row %h, row %h on the PHY", row_cmd.row, phy_cmd[0].row));
+      end
+    end
+
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if ((bank_open_live[k] != bank_open[k]) ||
+          (bank_open[k] && (bank_row_live[k] != bank_row[k]))) begin
+        fail($sformatf(
+             "open-row table bank %0d open %b row %h, PHY commands give %b row %h",
+             k,
+             bank_open_live[k],
+             bank_row_live[k],
+             bank_open[k],
+             bank_row[k]
+             ));
+        break;
+      end
+    end
+
+    if (!row_cmd.valid) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (q_valid[i] && (q_row_hit[i] != table_hit(q_addr[i]))) begin
+          fail($sformatf(
+               "bench row-hit bit of entry %0d is %b against the live table", i, q_row_hit[i]));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // ADMISSION IN THE PICK CYCLE OF A ROW COMMAND
+  // The PHY shows last cycle's pick, so it is matched against last cycle's
+  // admissions. After an ACT, such an entry must be served from that ACT.
+  function automatic void same_cycle_watch();
+    int b;
+    if (phy_cmd[0].cmd == CMD_NOP) return;
+    b = int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank));
+    if (phy_cmd[0].cmd == CMD_ACT) begin
+      for (int k = act_watch.size() - 1; k >= 0; k--) begin
+        if (act_watch[k].bank == b) begin
+          fail($sformatf(
+               "entry %0d admitted with the ACT of bank %0d waits for another ACT",
+               act_watch[k].idx,
+               b
+               ));
+          act_watch.delete(k);
+        end
+      end
+    end
+    foreach (admitted_last[k]) begin
+      if (admitted_last[k].bank != b) continue;
+      if ((phy_cmd[0].cmd == CMD_ACT) && (phy_cmd[0].row == admitted_last[k].row)) begin
+        act_same_cycle++;
+        if (test_name == "admit_act") act_watch.push_back(admitted_last[k]);
+      end else if ((phy_cmd[0].cmd == CMD_PRE) && (bank_row[b] == admitted_last[k].row)) begin
+        pre_same_cycle++;
+        if (test_name == "admit_pre") pre_watch.push_back(admitted_last[k]);
+      end
+    end
+  endfunction
+
+  function automatic void watch_served(input int i);
+    for (int k = act_watch.size() - 1; k >= 0; k--) begin
+      if (act_watch[k].idx == i && act_watch[k].stamp == q_stamp[i]) begin
+        act_watch.delete(k);
+        act_watch_served++;
+      end
+    end
+    for (int k = pre_watch.size() - 1; k >= 0; k--) begin
+      if (pre_watch[k].idx == i && pre_watch[k].stamp == q_stamp[i]) begin
+        pre_watch.delete(k);
+        pre_watch_served++;
+      end
+    end
+  endfunction
+
+  // SUCCESSIVE WINNERS OF ONE BANK
+  // Stage one offers each bank's oldest and second-oldest pending hit. Two
+  // column commands to one bank on consecutive cycles take the first, then
+  // the second, of the hits pending in the first of the two cycles.
+  int     winner_bank;
+  longint winner_cycle;
+  int     winner_second;
+  longint winner_pairs;
+
+  function automatic void winner_watch(input int i);
+    int b;
+    int first;
+    int second;
+    b = entry_bank(i);
+    first = -1;
+    second = -1;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (!pending_hit(k) || entry_bank(k) != b) continue;
+      if (first < 0 || q_stamp[k] < q_stamp[first]) begin
+        second = first;
+        first  = k;
+      end else if (second < 0 || q_stamp[k] < q_stamp[second]) begin
+        second = k;
+      end
+    end
+    if (winner_cycle == cycle - 1 && winner_bank == b) begin
+      if (i != winner_second) begin
+        fail($sformatf(
+             "second column command in a row to bank %0d takes entry %0d, not hit %0d",
+             b,
+             i,
+             winner_second
+             ));
+      end else begin
+        winner_pairs++;
+      end
+    end else if (i != first) begin
+      fail($sformatf(
+           "column command to bank %0d takes entry %0d, not its oldest hit %0d", b, i, first));
+    end
+    winner_bank   = b;
+    winner_cycle  = cycle;
+    winner_second = second;
+  endfunction
+
+  // ALL-BANK COMMANDS WITH WORK QUEUED
+  longint inj_accept_cycle;
+  longint preab_by_refresh;
+  longint preab_injected;
+  longint refab_by_refresh;
+  longint refab_injected;
+
+  function automatic void allbank_watch();
+    bit injected;
+    bit hits;
+    bit waiting;
+    if (!(phy_cmd[0].cmd inside {CMD_PREAB, CMD_REFAB})) return;
+    injected = (inj_accept_cycle == cycle - 1);
+    hits = 1'b0;
+    waiting = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      hits |= pending_hit(i);
+      waiting |= q_valid[i] && !q_issued[i];
+    end
+    if (phy_cmd[0].cmd == CMD_PREAB && hits) begin
+      if (injected) preab_injected++;
+      else preab_by_refresh++;
+    end
+    if (phy_cmd[0].cmd == CMD_REFAB && waiting) begin
+      if (injected) refab_injected++;
+      else refab_by_refresh++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // REFRESH AT RESET RELEASE
   // Nothing precedes a REFpb right after reset, so it is due in the first
   // cycle out of reset. Refresh inputs go straight to stage two, and the
@@ -758,6 +1014,301 @@ module tb_fy_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // ADMISSION WITH AN IDLE CLOSE
+  // A read opens a row, and after a delay that grows from round to round a
+  // second read to that row arrives, alone in its bank. One of the delays
+  // puts its admission in the pick cycle of the idle-close PRE. Every second
+  // read must be served on its own, since nothing else will open its bank.
+  localparam int unsigned PRE_ROUNDS = 40;
+  localparam int unsigned PRE_BOUND = 300;
+
+  task automatic admit_pre_rounds();
+    request_t             request;
+    longint               start;
+    int                   b;
+    logic     [ROW_W-1:0] row;
+
+    wait (cycle >= 200);
+    for (int round = 0; round < PRE_ROUNDS; round++) begin
+      b = (round % 2 == 0) ? 2 : 13;
+      row = ROW_W'(16'h0200 + round);
+      request = '{write: 1'b0, port: 0, addr: bank_address(b, row, 0), deadline: -1};
+      pending_requests.push_back(request);
+      start = cycle;
+      wait (last_rd[b] >= start || cycle > start + watchdog);
+      repeat ((round / 2) % 20) @(posedge clk);
+
+      request.addr.col = COL_W'(1);
+      pending_requests.push_back(request);
+      start = cycle;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + PRE_BOUND);
+      if (served != admitted) begin
+        fail($sformatf(
+             "round %0d: read to bank %0d not served within %0d cycles", round, b, PRE_BOUND));
+        wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ACT TO FIRST HIT
+  // The row-hit bit of a waiting entry is rewritten in the cycle after its
+  // ACT and reaches stage two one cycle later, so the first RD can reach the
+  // PHY three cycles after the ACT. That is one cycle over a tRCD of two
+  // cycles and nothing from three cycles up, so the gap accepted is the
+  // larger of tRCD and three.
+  localparam int unsigned RCD_ROUNDS = 16;
+  localparam int unsigned RCD_PIPELINE = 3;
+
+  int                      rcd_bank;  // -1 outside a round
+  logic        [ROW_W-1:0] rcd_row;
+  longint                  rcd_act;
+  longint                  rcd_col;
+  longint                  rcd_worst;
+  int unsigned             rcd_rounds_done;
+
+  function automatic void rcd_watch();
+    if (rcd_bank < 0) return;
+    if ((phy_cmd[0].cmd == CMD_ACT) && (int'(bank_index(
+            phy_cmd[0].bg, phy_cmd[0].bank
+        )) == rcd_bank) && (phy_cmd[0].row == rcd_row)) begin
+      rcd_act = cycle;
+      rcd_col = NEVER;
+    end
+    if ((phy_cmd[1].cmd == CMD_RD) && (int'(bank_index(
+            phy_cmd[1].bg, phy_cmd[1].bank
+        )) == rcd_bank) && (rcd_act != NEVER) && (rcd_col == NEVER)) begin
+      rcd_col = cycle;
+    end
+  endfunction
+
+  task automatic act_rcd_rounds();
+    request_t request;
+    longint   start;
+    longint   accepted;
+
+    accepted = (eff(timing.t_rcd) > RCD_PIPELINE) ? eff(timing.t_rcd) : RCD_PIPELINE;
+    wait (cycle >= 200);
+    for (int round = 0; round < RCD_ROUNDS; round++) begin
+      rcd_bank = (round * 7) % NUM_BANKS;
+      rcd_row  = ROW_W'($urandom);
+      rcd_act  = NEVER;
+      rcd_col  = NEVER;
+      for (int k = 0; k < 2; k++) begin
+        request = '{
+            write: 1'b0,
+            port: k,
+            addr: bank_address(rcd_bank, rcd_row, 2 * round + k),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+      end
+
+      start = cycle;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      repeat (5) @(posedge clk);
+
+      $display("ACT round %0d: bank %0d, ACT at %0d, first RD at %0d", round, rcd_bank, rcd_act,
+               rcd_col);
+      if (rcd_act == NEVER || rcd_col == NEVER) begin
+        fail($sformatf("ACT round %0d did not complete", round));
+      end else begin
+        if (rcd_col - rcd_act > rcd_worst) rcd_worst = rcd_col - rcd_act;
+        if (rcd_col - rcd_act > accepted) begin
+          fail($sformatf(
+               "first RD %0d cycles after its ACT, tRCD %0d allows %0d",
+               rcd_col - rcd_act,
+               eff(
+                   timing.t_rcd
+               ),
+               accepted
+               ));
+        end else begin
+          rcd_rounds_done++;
+        end
+      end
+    end
+    rcd_bank = -1;
+    $display("ACT to first RD at most %0d cycles, %0d accepted with tRCD %0d", rcd_worst, accepted,
+             eff(timing.t_rcd));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // READ BEHIND WRITES OF ITS BANK
+  // Bank 5 is open on a row and holds two writes to it when a read to the
+  // same row arrives. Row misses to bank 9 stay queued throughout, so the
+  // channel keeps to the read phase far below the high watermark. The read
+  // must overtake the writes within a few cycles.
+  localparam int unsigned C2_ROUNDS = 8;
+  localparam int unsigned C2_BANK = 5;
+  localparam int unsigned C2_OTHER_BANK = 9;
+  localparam int unsigned C2_BOUND = 8;  // read admission to its RD on the PHY
+
+  bit                      c2_background;
+  logic        [ROW_W-1:0] c2_row;
+  int                      c2_read_col;  // -1 outside a round
+  longint                  c2_read_admitted;
+  bit                      c2_reached;
+  longint                  c2_read_cycle;
+  longint                  c2_write_cycle;
+  int unsigned             c2_rounds_done;
+
+  function automatic void c2_watch();
+    if (c2_read_col < 0 || int'(bank_index(phy_cmd[1].bg, phy_cmd[1].bank)) != C2_BANK) return;
+    if ((phy_cmd[1].cmd == CMD_RD) && (int'(phy_cmd[1].col) == c2_read_col) &&
+        (c2_read_cycle == NEVER)) begin
+      c2_read_cycle = cycle;
+    end
+    if ((phy_cmd[1].cmd == CMD_WR) && (c2_write_cycle == NEVER)) begin
+      c2_write_cycle = cycle;
+    end
+  endfunction
+
+  // Called at the read's admission.
+  function automatic void c2_admitted();
+    int writes;
+    writes = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (q_valid[i] && q_write[i] && entry_bank(i) == C2_BANK) writes++;
+    end
+    c2_read_admitted = cycle;
+    c2_reached = (writes == 2) && bank_open[C2_BANK] && (bank_row[C2_BANK] == c2_row);
+  endfunction
+
+  function automatic int reads_waiting(input int b);
+    int count;
+    count = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (q_valid[i] && !q_write[i] && !q_issued[i] && entry_bank(i) == b) count++;
+    end
+    foreach (pending_requests[k]) begin
+      if (int'(bank_index(pending_requests[k].addr.bg, pending_requests[k].addr.bank)) == b) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic c2_background_reads();
+    request_t request;
+    int       row_select;
+    row_select = 0;
+    while (c2_background) begin
+      if (reads_waiting(C2_OTHER_BANK) < 3) begin
+        request = '{
+            write: 1'b0,
+            port: 1,
+            addr:
+            bank_address
+            (
+                C2_OTHER_BANK, ROW_W'(16'h0900 + row_select), $urandom_range(0, 63)
+            ),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+        row_select ^= 1;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic dir_c2_rounds();
+    request_t request;
+    longint   start;
+
+    wait (cycle >= 200);
+    c2_row = ROW_W'($urandom);
+    for (int round = 0; round < C2_ROUNDS; round++) begin
+      // Bank 5 stays clear of refresh for the round.
+      wait (((C2_BANK - ref_next_bank + NUM_BANKS) % NUM_BANKS) >= 8);
+
+      // Open the row
+      if (!(bank_open[C2_BANK] && bank_row[C2_BANK] == c2_row)) begin
+        request = '{
+            write: 1'b0,
+            port: 0,
+            addr: bank_address(C2_BANK, c2_row, 63),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+        start = cycle;
+        wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      end
+
+      // Reads to bank 9, then two writes and a read to bank 5
+      c2_background = 1'b1;
+      fork
+        c2_background_reads();
+      join_none
+      repeat (40) @(posedge clk);
+      c2_read_col      = 32 + round;
+      c2_read_admitted = NEVER;
+      c2_reached       = 1'b0;
+      c2_read_cycle    = NEVER;
+      c2_write_cycle   = NEVER;
+      for (int k = 0; k < 2; k++) begin
+        request = '{
+            write: 1'b1,
+            port: 2,
+            addr: bank_address(C2_BANK, c2_row, 2 * round + k),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+      end
+      request = '{
+          write: 1'b0,
+          port: 3,
+          addr: bank_address(C2_BANK, c2_row, c2_read_col),
+          deadline: -1
+      };
+      pending_requests.push_back(request);
+
+      start = cycle;
+      wait (c2_read_cycle != NEVER || cycle > start + 2000);
+      c2_background = 1'b0;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      repeat (5) @(posedge clk);
+
+      $display("read round %0d: read admitted at %0d, RD at %0d, first WR at %0d", round,
+               c2_read_admitted, c2_read_cycle, c2_write_cycle);
+      if (!c2_reached) begin
+        fail($sformatf("round %0d: the read did not meet two queued writes to its open row", round
+             ));
+      end else if (c2_read_cycle == NEVER || c2_read_cycle - c2_read_admitted > C2_BOUND) begin
+        fail($sformatf(
+             "round %0d: read not served within %0d cycles in the read phase", round, C2_BOUND));
+      end else if (c2_write_cycle != NEVER && c2_write_cycle < c2_read_cycle) begin
+        fail($sformatf("round %0d: the read waited for the writes of its bank", round));
+      end else begin
+        c2_rounds_done++;
+      end
+      c2_read_col = -1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ROWS OPEN AT A CONTROLLER RESET
+  bit reset_was_open[NUM_BANKS];
+  logic [ROW_W-1:0] reset_row[NUM_BANKS];
+  bit reset_acted[NUM_BANKS];
+  longint reset_old_rows;  // admissions to a row open at reset, before any new ACT
+  bit rows_at_reset;  // reset only with rows open
+
+  function automatic int open_bank_count();
+    int count;
+    count = 0;
+    for (int b = 0; b < NUM_BANKS; b++) count += bank_open[b];
+    return count;
+  endfunction
+
+  function automatic void reset_open_watch();
+    if (phy_cmd[0].cmd == CMD_ACT) begin
+      reset_acted[int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank))] = 1'b1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // REFRESH MODEL
   int ref_credit;
   int ref_interval;
@@ -806,9 +1357,34 @@ module tb_fy_sched;
   int unsigned seq_gap;
   int unsigned hold_timer;
   int          seq_state;  // 0 idle, 1 hold, 2 drain reads, 3 settle, 4 run commands, 5 wait
+  bit          seq_back_to_back;  // commands without gaps, hold released with the last
 
   function automatic void sequencer_step();
-    if (seq_state == 0) begin
+    if (seq_state == 4 && inj_valid && inj_ready) begin
+      inj_accept_cycle = cycle;
+    end
+    if (seq_state == 0 && test_name == "allbank" && cycle > 500) begin
+      // All-bank commands straight into traffic, from the refresh side or
+      // injected, with the hold released as the last one is taken.
+      if (!settle_all && $urandom_range(0, 499) == 0) begin
+        settle_all = 1'b1;
+      end else if (!settle_all && $urandom_range(0, 499) == 0) begin
+        hold_model = 1'b1;
+        seq_back_to_back = 1'b1;
+        seq_cmds = ($urandom_range(0, 1) == 0) ? {CMD_PREAB} : {CMD_PREAB, CMD_REFAB};
+        seq_state = 4;
+      end
+    end else if (seq_state == 4 && seq_back_to_back) begin
+      if (inj_valid && inj_ready) begin
+        void'(seq_cmds.pop_front());
+        if (seq_cmds.size() == 0) begin
+          hold_model = 1'b0;
+          seq_back_to_back = 1'b0;
+          seq_state = 0;
+          sequences_done++;
+        end
+      end
+    end else if (seq_state == 0) begin
       if (sequencer_on && cycle > 500 && $urandom_range(0, 1999) == 0) begin
         hold_model = 1'b1;
         seq_state  = 1;
@@ -884,6 +1460,8 @@ module tb_fy_sched;
       if (tag_valid != !q_write[i] || (tag_valid && tag_idx != col_idx)) begin
         fail("read tag does not follow the RD pick");
       end
+      if (test_name == "b2b_winners") winner_watch(i);
+      watch_served(i);
       picked = '{
           due: cycle + 1,
           write: q_write[i],
@@ -972,6 +1550,25 @@ module tb_fy_sched;
       };
       q_strb[slot] = $urandom;
       q_deps[slot] = '0;
+      q_row_hit[slot] = table_hit(request.addr);
+      admitted_now.push_back('{idx: slot, stamp: q_stamp[slot], bank: entry_bank(slot),
+                             row: request.addr.row});
+      if (test_name == "dir_c2" && !request.write && entry_bank(
+              slot
+          ) == C2_BANK && int'(request.addr.col) == c2_read_col) begin
+        c2_admitted();
+      end
+      if (test_name == "reset_open" && resets_done != 0 && reset_was_open[entry_bank(
+              slot
+          )] && reset_row[entry_bank(
+              slot
+          )] == request.addr.row && !reset_acted[entry_bank(
+              slot
+          )]) begin
+        reset_old_rows++;
+        if (q_row_hit[slot])
+          fail($sformatf("entry %0d admitted as a hit to a row open at reset", slot));
+      end
       for (int j = 0; j < DEPTH; j++) begin
         if (j != slot && q_valid[j] && same_block(
                 q_addr[j], request.addr
@@ -999,6 +1596,8 @@ module tb_fy_sched;
       entry[i].bank     <= q_addr[i].bank;
       entry[i].row      <= q_addr[i].row;
       entry[i].col      <= q_addr[i].col;
+      entry[i].bank_oh  <= NUM_BANKS'(1) << bank_index(q_addr[i].bg, q_addr[i].bank);
+      entry[i].row_hit  <= q_valid[i] && q_row_hit[i];
       for (int j = 0; j < DEPTH; j++) begin
         older[i][j] <= q_valid[i] && q_valid[j] && (q_stamp[j] < q_stamp[i]);
       end
@@ -1173,10 +1772,19 @@ module tb_fy_sched;
         release_cycle = cycle;
       end
       check_phy();
+      row_table_check();
       release_check();
       prepare_watch();
+      same_cycle_watch();
+      rcd_watch();
+      c2_watch();
+      allbank_watch();
+      reset_open_watch();
       refresh_step();
+      row_hit_rewrite();
       queue_step();
+      admitted_last = admitted_now;
+      admitted_now.delete();
       sequencer_step();
       cycle++;
     end else begin
@@ -1188,11 +1796,13 @@ module tb_fy_sched;
 
   initial begin
     int unsigned seed;
+    int unsigned sp;
     real         util;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "mix";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("sp=%d", sp)) sp = 0;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
     void'($urandom(seed));
@@ -1261,6 +1871,36 @@ module tb_fy_sched;
         directed = 1'b1;
         measure_from = 0;
       end
+      "admit_act": begin
+        // No urgency, and a hit cap that never ends a streak, so nothing but
+        // a stale row-hit bit can reopen a row.
+        cfg.queue_wait_bound = 16'd0;
+        for (int p = 0; p < MAX_PORTS; p++) port_cfg[p].hit_cap = 6'd63;
+      end
+      "admit_pre": begin
+        directed = 1'b1;
+        measure_from = 0;
+        cfg.idle_close = 8'd6;
+      end
+      "b2b_winners": timing = table_sp(1);
+      "act_rcd": begin
+        directed = 1'b1;
+        measure_from = 0;
+        timing = table_sp(sp);
+      end
+      "allbank": begin
+        timing = (seed == 1) ? table_sp(0) : table_random();
+        hazard_rows = 4;
+      end
+      "reset_open": begin
+        timing = table_random();
+        hazard_rows = 4;
+        reset_on = 1'b1;
+      end
+      "dir_c2": begin
+        directed = 1'b1;
+        measure_from = 0;
+      end
       default: begin
         $fatal(1, "TEST FAILED: unknown test %s", test_name);
       end
@@ -1278,6 +1918,7 @@ module tb_fy_sched;
       if ($value$plusargs("t_wtr=%d", value)) timing.t_wtr = 8'(value);
       if ($value$plusargs("t_ccd_l=%d", value)) timing.t_ccd_l = 8'(value);
       if ($value$plusargs("t_ras=%d", value)) timing.t_ras = 8'(value);
+      if ($value$plusargs("t_rp=%d", value)) timing.t_rp = 8'(value);
       if ($value$plusargs("wr_low=%d", value)) cfg.wr_low = 6'(value);
       if ($value$plusargs("queue_wait=%d", value)) cfg.queue_wait_bound = 16'(value);
       if ($value$plusargs("hit_cap=%d", value)) begin
@@ -1311,6 +1952,31 @@ module tb_fy_sched;
     release_refpbs = 0;
     prepare_write_bank = -1;
     prepare_rounds_done = 0;
+    act_same_cycle = 0;
+    pre_same_cycle = 0;
+    act_watch_served = 0;
+    pre_watch_served = 0;
+    winner_bank = -1;
+    winner_cycle = NEVER;
+    winner_second = -1;
+    winner_pairs = 0;
+    inj_accept_cycle = NEVER;
+    preab_by_refresh = 0;
+    preab_injected = 0;
+    refab_by_refresh = 0;
+    refab_injected = 0;
+    seq_back_to_back = 1'b0;
+    rcd_bank = -1;
+    rcd_worst = 0;
+    rcd_rounds_done = 0;
+    c2_background = 1'b0;
+    c2_read_col = -1;
+    c2_rounds_done = 0;
+    reset_old_rows = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reset_was_open[b] = 1'b0;
+      reset_acted[b] = 1'b0;
+    end
     if (ref_at_release) refresh_preset();
 
     rst_n = 1'b0;
@@ -1319,7 +1985,18 @@ module tb_fy_sched;
 
     if (reset_on) begin
       // Reset in mid-traffic, with an admission in the first cycle after it.
-      wait (cycle == reset_at);
+      rows_at_reset = (test_name == "reset_open");
+      wait (cycle >= reset_at &&
+            (!rows_at_reset || open_bank_count() >= 3 || cycle >= reset_at + watchdog));
+      if (rows_at_reset) begin
+        $display("reset at %0d with %0d banks open", cycle, open_bank_count());
+        if (open_bank_count() < 3) fail("fewer than three banks open at the reset");
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          reset_was_open[b] = bank_open[b];
+          reset_row[b] = bank_row[b];
+          reset_acted[b] = 1'b0;
+        end
+      end
       rst_n <= 1'b0;
       queue_clear();
       checker_clear();
@@ -1353,6 +2030,9 @@ module tb_fy_sched;
     end
 
     if (test_name == "prepare") prepare_rounds();
+    if (test_name == "admit_pre") admit_pre_rounds();
+    if (test_name == "act_rcd") act_rcd_rounds();
+    if (test_name == "dir_c2") dir_c2_rounds();
 
     wait (cycle >= run_cycles);
 
@@ -1396,6 +2076,44 @@ module tb_fy_sched;
     if (test_name == "rowfight") begin
       $display("cycles with urgent misses to two rows of one bank %0d", urgent_rivals);
       if (urgent_rivals == 0) fail("no urgent misses met on one bank");
+    end
+    $display("admissions in the pick cycle of a row command to their row: ACT %0d PRE %0d",
+             act_same_cycle, pre_same_cycle);
+    if (test_name == "admit_act") begin
+      $display("served from the ACT they were admitted with %0d", act_watch_served);
+      if (act_same_cycle == 0) fail("no admission met an ACT to its row");
+      if (act_watch_served != act_same_cycle) fail("an entry admitted with its ACT was not served");
+    end
+    if (test_name == "admit_pre") begin
+      $display("served after the PRE they were admitted with %0d", pre_watch_served);
+      if (pre_same_cycle == 0) fail("no admission met a PRE of its row");
+      if (pre_watch_served != pre_same_cycle) fail("an entry admitted with a PRE was not served");
+    end
+    if (test_name == "b2b_winners") begin
+      $display("first and second hit of one bank on consecutive cycles %0d", winner_pairs);
+      if (winner_pairs == 0) fail("no bank took its first and second hit back to back");
+    end
+    if (test_name == "act_rcd") begin
+      $display("ACT rounds passed %0d of %0d", rcd_rounds_done, RCD_ROUNDS);
+      if (rcd_rounds_done != RCD_ROUNDS) fail("ACT rounds missing");
+    end
+    if (test_name == "allbank") begin
+      $display(
+          "PREab with hits queued %0d from refresh, %0d injected; REFab with work queued %0d from refresh, %0d injected",
+          preab_by_refresh, preab_injected, refab_by_refresh, refab_injected);
+      if (preab_by_refresh == 0 || preab_injected == 0 || refab_by_refresh == 0 ||
+          refab_injected == 0) begin
+        fail("an all-bank command never met queued work");
+      end
+    end
+    if (test_name == "reset_open") begin
+      $display("admissions to a row open at reset before its bank was opened again %0d",
+               reset_old_rows);
+      if (reset_old_rows == 0) fail("no request to a row open at reset");
+    end
+    if (test_name == "dir_c2") begin
+      $display("read rounds passed %0d of %0d", c2_rounds_done, C2_ROUNDS);
+      if (c2_rounds_done != C2_ROUNDS) fail("read rounds missing");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
