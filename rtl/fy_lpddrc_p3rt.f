@@ -26,6 +26,7 @@ rtl/port/fy_port_wr_split.sv
 rtl/port/fy_port_rob.sv
 rtl/port/fy_port_stats.sv
 rtl/port/fy_port_front.sv
+rtl/port/fy_port_reset.sv
 rtl/port/fy_port.sv
 rtl/mapq/fy_mapq_alloc.sv
 rtl/mapq/fy_mapq_age.sv

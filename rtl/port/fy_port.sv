@@ -39,7 +39,10 @@ module fy_port
     output mem_req_t    [NUM_CHANNELS-1:0] req_o,
     input  logic        [NUM_CHANNELS-1:0] rob_wr_valid_i,
     input  rob_wr_t     [NUM_CHANNELS-1:0] rob_wr_i,
-    output logic                           idle_o
+    output logic                           idle_o,
+    // RESET HANDSHAKE
+    output logic                           reset_wake_o,    // aclk
+    output logic                           reset_busy_o     // cclk
 );
 
   `include "fy_assert.svh"
@@ -47,52 +50,40 @@ module fy_port
   localparam int unsigned InflightW = $clog2(ROB_BANK_SLOTS + 1);
 
   // RESETS
-  // The crossings and the back end are reset by either domain. The AND of
-  // the two synchronized resets asserts both sides of every async FIFO at
-  // once, and each side is released in its own clock.
-  logic link_rst_n;
+  // Resets reach the crossings only through the handshake. a_rst_n and
+  // c_rst_n reset the two sides of every crossing, b_rst_n the rest of the
+  // cclk half, which also falls with the controller reset as fy_qos does and
+  // is released only after the crossings have been reset.
+  // The front and the counters stay in the port reset, and the reads in
+  // flight in the controller reset.
   logic a_rst_n;
   logic c_rst_n;
+  logic b_rst_n;
+  logic link;
+  logic c_open;
+  logic c_busy;
+  logic offer_held;
 
-  assign link_rst_n = arst_ni && crst_ni;
-
-  fy_reset_sync u_a_rst_sync (
-      .clk_i (aclk_i),
-      .rst_ni(link_rst_n),
-      .rst_no(a_rst_n)
+  fy_port_reset u_reset (
+      .aclk_i        (aclk_i),
+      .arst_ni       (arst_ni),
+      .a_link_rst_no (a_rst_n),
+      .a_open_o      (link),
+      .a_wake_o      (reset_wake_o),
+      .cclk_i        (cclk_i),
+      .crst_ni       (crst_ni),
+      .c_offer_held_i(offer_held),
+      .c_link_rst_no (c_rst_n),
+      .c_back_rst_no (b_rst_n),
+      .c_open_o      (c_open),
+      .c_busy_o      (c_busy)
   );
 
-  fy_reset_sync u_c_rst_sync (
-      .clk_i (cclk_i),
-      .rst_ni(link_rst_n),
-      .rst_no(c_rst_n)
-  );
+  assign reset_busy_o = c_busy;
 
   // BACK END STATE TO ACLK
-  // link falls whenever the crossings were reset and stays low for at least
-  // four aclk cycles, so the front always sees it and starts a flush.
-  logic link_raw;
-  logic link;
   logic back_up_q;
   logic up;
-
-  fy_sync #(
-      .WIDTH(1)
-  ) u_link_raw_sync (
-      .clk_i (aclk_i),
-      .rst_ni(a_rst_n),
-      .d_i   (1'b1),
-      .q_o   (link_raw)
-  );
-
-  fy_sync #(
-      .WIDTH(1)
-  ) u_link_sync (
-      .clk_i (aclk_i),
-      .rst_ni(arst_ni),
-      .d_i   (link_raw),
-      .q_o   (link)
-  );
 
   fy_sync #(
       .WIDTH(1)
@@ -189,6 +180,8 @@ module fy_port
 
   // READ CROSSINGS
   logic                        ar_fifo_ready;
+  logic                        ar_fifo_valid;
+  logic                        ar_fifo_pop;
   logic                        ar_back_valid;
   logic                        ar_back_ready;
   port_ar_t                    ar_back;
@@ -209,10 +202,14 @@ module fy_port
       .w_level_o(ar_level),
       .rclk_i   (cclk_i),
       .rrst_ni  (c_rst_n),
-      .r_valid_o(ar_back_valid),
-      .r_ready_i(ar_back_ready),
+      .r_valid_o(ar_fifo_valid),
+      .r_ready_i(ar_fifo_pop),
       .r_data_o (ar_back)
   );
+
+  // The back end reads no crossing while the handshake runs.
+  assign ar_back_valid = ar_fifo_valid && c_open;
+  assign ar_fifo_pop   = ar_back_ready && c_open;
 
   fy_async_fifo #(
       .WIDTH($bits(port_r_t)),
@@ -253,7 +250,7 @@ module fy_port
       .USE_ARUSER(USE_ARUSER)
   ) u_rd_split (
       .clk_i         (cclk_i),
-      .rst_ni        (c_rst_n),
+      .rst_ni        (b_rst_n),
       .cfg_i         (cfg_i),
       .ar_valid_i    (ar_back_valid),
       .ar_ready_o    (ar_back_ready),
@@ -279,7 +276,7 @@ module fy_port
         .DEPTH(READ_FIFO_DEPTH)
     ) u_fifo (
         .clk_i  (cclk_i),
-        .rst_ni (c_rst_n),
+        .rst_ni (b_rst_n),
         .push_i (rq_push[c]),
         .data_i (rq_new),
         .full_o (rq_full[c]),
@@ -300,7 +297,7 @@ module fy_port
 
   fy_port_rob u_rob (
       .clk_i         (cclk_i),
-      .rst_ni        (c_rst_n),
+      .rst_ni        (b_rst_n),
       .alloc_valid_i (alloc_valid),
       .alloc_bank_i  (alloc_bank),
       .alloc_denied_i(alloc_denied),
@@ -343,10 +340,14 @@ module fy_port
     assign write_backlog = 1'b0;
   end else begin : g_write
     logic       aw_fifo_ready;
+    logic       aw_fifo_valid;
+    logic       aw_fifo_pop;
     logic       aw_back_valid;
     logic       aw_back_ready;
     axi_aw_t    aw_back;
     logic       w_fifo_ready;
+    logic       w_fifo_valid;
+    logic       w_fifo_pop;
     logic       w_back_valid;
     logic       w_back_ready;
     port_w_t    w_back;
@@ -367,8 +368,8 @@ module fy_port
         .w_level_o(aw_level),
         .rclk_i   (cclk_i),
         .rrst_ni  (c_rst_n),
-        .r_valid_o(aw_back_valid),
-        .r_ready_i(aw_back_ready),
+        .r_valid_o(aw_fifo_valid),
+        .r_ready_i(aw_fifo_pop),
         .r_data_o (aw_back)
     );
 
@@ -384,10 +385,15 @@ module fy_port
         .w_level_o(w_level),
         .rclk_i   (cclk_i),
         .rrst_ni  (c_rst_n),
-        .r_valid_o(w_back_valid),
-        .r_ready_i(w_back_ready),
+        .r_valid_o(w_fifo_valid),
+        .r_ready_i(w_fifo_pop),
         .r_data_o (w_back)
     );
+
+    assign aw_back_valid = aw_fifo_valid && c_open;
+    assign aw_fifo_pop   = aw_back_ready && c_open;
+    assign w_back_valid  = w_fifo_valid && c_open;
+    assign w_fifo_pop    = w_back_ready && c_open;
 
     fy_async_fifo #(
         .WIDTH($bits(axi_b_t)),
@@ -411,7 +417,7 @@ module fy_port
 
     fy_port_wr_split u_wr_split (
         .clk_i     (cclk_i),
-        .rst_ni    (c_rst_n),
+        .rst_ni    (b_rst_n),
         .cfg_i     (cfg_i),
         .aw_valid_i(aw_back_valid),
         .aw_ready_o(aw_back_ready),
@@ -430,7 +436,7 @@ module fy_port
         .DEPTH(WRITE_FIFO_DEPTH)
     ) u_write_fifo (
         .clk_i  (cclk_i),
-        .rst_ni (c_rst_n),
+        .rst_ni (b_rst_n),
         .push_i (wq_push),
         .data_i (wq_new),
         .full_o (wq_full),
@@ -446,6 +452,7 @@ module fy_port
     assign b_back.resp = wq_head.err ? RESP_SLVERR : RESP_OKAY;
     assign write_backlog = aw_back_valid || w_back_valid;
 
+    `FY_ASSERT(a_no_write_read_closed, !c_open |-> !aw_fifo_pop && !w_fifo_pop, cclk_i, crst_ni)
     `FY_ASSERT(a_aw_push_room, aw_push |-> aw_fifo_ready, aclk_i, a_rst_n)
     `FY_ASSERT(a_w_push_room, w_push |-> w_fifo_ready, aclk_i, a_rst_n)
   end
@@ -453,7 +460,8 @@ module fy_port
   // REQUEST OFFER
   // Each channel offers a read from its own FIFO or the write head when the
   // write is bound there. The choice is kept while the offer waits, so the
-  // request stays stable until it is admitted.
+  // request stays stable until it is admitted. Once the handshake starts no
+  // new offer is made, and one already waiting stays until it is admitted.
   logic     [NUM_CHANNELS-1:0] rd_offer;
   logic     [NUM_CHANNELS-1:0] wr_offer;
   logic     [NUM_CHANNELS-1:0] pick_write;
@@ -504,13 +512,13 @@ module fy_port
       read_req.deadline = rq_head[c].deadline;
     end
 
-    assign req_valid_o[c] = pick_write[c] ? wr_offer[c] : rd_offer[c];
+    assign req_valid_o[c] = (pick_write[c] ? wr_offer[c] : rd_offer[c]) && (c_open || lock_q[c]);
     assign req_o[c]       = pick_write[c] ? write_req : read_req;
     assign admit[c]       = req_valid_o[c] && req_ready_i[c];
     assign rq_pop[c]      = admit[c] && !pick_write[c];
 
-    always_ff @(posedge cclk_i or negedge c_rst_n) begin
-      if (!c_rst_n) begin
+    always_ff @(posedge cclk_i or negedge b_rst_n) begin
+      if (!b_rst_n) begin
         lock_q[c]         <= 1'b0;
         pick_write_q[c]   <= 1'b0;
         prefer_write_q[c] <= 1'b0;
@@ -523,13 +531,15 @@ module fy_port
       end
     end
 
+    // Checked through the handshake, which must not drop a waiting offer.
     `FY_ASSERT(a_req_stable,
                req_valid_o[c] && !req_ready_i[c] |=> req_valid_o[c] && $stable(req_o[c]), cclk_i,
-               c_rst_n)
-    `FY_ASSERT_KNOWN(a_req_valid_known, req_valid_o[c], cclk_i, c_rst_n)
+               crst_ni)
+    `FY_ASSERT_KNOWN(a_req_valid_known, req_valid_o[c], cclk_i, b_rst_n)
   end
 
   assign wq_pop = wq_drop || |(admit & pick_write);
+  assign offer_held = |(req_valid_o & ~req_ready_i);
   assign b_push = wq_pop && wq_head.last;
 
   // DRAIN AND READY
@@ -540,8 +550,8 @@ module fy_port
 
   assign inflight_any = |inflight_q;
 
-  always_ff @(posedge cclk_i or negedge c_rst_n) begin
-    if (!c_rst_n) begin
+  always_ff @(posedge cclk_i or negedge b_rst_n) begin
+    if (!b_rst_n) begin
       drain_q   <= 1'b1;
       back_up_q <= 1'b0;
     end else begin
@@ -572,14 +582,16 @@ module fy_port
   end
 
   // IDLE
+  // Requests that the handshake will drop are not traffic. Reads in flight
+  // and an offer that waits for admission still are.
   logic idle_q;
 
   always_ff @(posedge cclk_i or negedge crst_ni) begin
     if (!crst_ni) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= !inflight_any && !ar_back_valid && !write_backlog && !rd_busy && !wr_busy
-          && !(|rq_valid) && !wq_valid && rob_empty;
+      idle_q <= !inflight_any && !(|req_valid_o) && (!c_open || (!ar_back_valid && !write_backlog
+          && !rd_busy && !wr_busy && !(|rq_valid) && !wq_valid && rob_empty));
     end
   end
 
@@ -587,9 +599,17 @@ module fy_port
 
   // ASSERTIONS
   `FY_ASSERT(a_ar_push_room, ar_push |-> ar_fifo_ready, aclk_i, a_rst_n)
-  `FY_ASSERT(a_r_push_room, r_back_push |-> r_fifo_ready, cclk_i, c_rst_n)
-  `FY_ASSERT(a_b_push_room, b_push |-> b_space, cclk_i, c_rst_n)
-  `FY_ASSERT(a_no_offer_draining, drain_q |-> req_valid_o == '0, cclk_i, c_rst_n)
+  `FY_ASSERT(a_r_push_room, r_back_push |-> r_fifo_ready, cclk_i, b_rst_n)
+  `FY_ASSERT(a_b_push_room, b_push |-> b_space, cclk_i, b_rst_n)
+  `FY_ASSERT(a_no_offer_draining, drain_q |-> req_valid_o == '0, cclk_i, b_rst_n)
+
+  // HANDSHAKE CHECKS
+  `FY_ASSERT(a_no_offer_in_reset, !c_rst_n |-> req_valid_o == '0, cclk_i, crst_ni)
+  `FY_ASSERT(a_no_new_offer_closed, !c_open |-> (req_valid_o & ~lock_q) == '0, cclk_i, crst_ni)
+  `FY_ASSERT(a_no_read_closed, !c_open |-> !ar_fifo_pop, cclk_i, crst_ni)
+  `FY_ASSERT(a_front_quiet_closed,
+             !link |-> !ar_push && !aw_push && !w_push && !r_front_pop && !b_front_pop, aclk_i,
+             a_rst_n)
   `FY_ASSERT_KNOWN(a_idle_known, idle_o, cclk_i, crst_ni)
 
 endmodule

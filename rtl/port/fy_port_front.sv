@@ -33,7 +33,7 @@ module fy_port_front
     output logic     [  READ_TAG_W-1:0] r_load_tag_o,
     output logic     [  AXI_SIZE_W-1:0] w_size_o,
     // BACK END STATE
-    input  logic                        link_i,        // low once the back end has been reset
+    input  logic                        link_i,        // crossings open to push and pop
     input  logic                        up_i,          // back end ready for new transactions
     // CROSSINGS TO CCLK
     output logic                        ar_push_o,
@@ -59,9 +59,10 @@ module fy_port_front
   `include "fy_assert.svh"
 
   // MODE
-  // Flush answers every accepted transaction with SLVERR after the back end
-  // was reset. It lasts until nothing is outstanding, and new addresses are
-  // accepted only once the back end reports itself up again.
+  // Flush answers every accepted transaction with SLVERR once the crossings
+  // close. It lasts until nothing is outstanding, and new addresses are
+  // accepted only once the back end reports itself up again. While the
+  // crossings are closed nothing is pushed into them or taken from them.
   logic flush_q;
   logic flush_d;
   logic run_d;
@@ -104,7 +105,7 @@ module fy_port_front
   assign ar_push_o = ar_fire;
   assign ar_o.tag = rd_alloc_q[READ_TAG_W-1:0];
   assign ar_o.ar = ar_i;
-  assign ar_ready_o = ar_ready_q && rt_room;
+  assign ar_ready_o = ar_ready_q && rt_room && link_i;
 
   // R OUTPUT REGISTER
   logic                    r_valid_q;
@@ -116,7 +117,7 @@ module fy_port_front
   logic   [READ_TAG_W-1:0] r_load_tag;
 
   assign r_take = !r_valid_q || r_ready_i;
-  assign r_from_fifo = r_take && r_valid_i && !flush_q;
+  assign r_from_fifo = r_take && r_valid_i && !flush_q && link_i;
   assign r_from_flush = r_take && flush_q && !reads_done && rd_valid_q[oldest_tag]
       && (rd_left_q[oldest_tag] != '0);
   assign r_pop_o = r_from_fifo;
@@ -261,19 +262,19 @@ module fy_port_front
     logic                                  w_burst_end;
     logic                                  b_fire;
 
-    assign aw_fire     = aw_valid_i && aw_ready_q;
+    assign aw_fire     = aw_valid_i && aw_ready_o;
     assign w_fire      = w_valid_i && w_ready_q;
     assign w_burst_end = w_fire && (w_beat_q == wr_len_q[wr_w_q[WRITE_PTR_W-1:0]]);
     assign wr_aw_d     = wr_aw_q + (WRITE_PTR_W + 1)'(aw_fire);
     assign wr_w_d      = wr_w_q + (WRITE_PTR_W + 1)'(w_burst_end);
     assign writes_done = wr_count_q == '0;
 
-    assign aw_ready_o  = aw_ready_q;
+    assign aw_ready_o  = aw_ready_q && link_i;
     assign w_ready_o   = w_ready_q;
     assign aw_push_o   = aw_fire;
     assign aw_o        = aw_i;
     // Beats taken during a flush are discarded.
-    assign w_push_o    = w_fire && !flush_q;
+    assign w_push_o    = w_fire && !flush_q && link_i;
     assign w_o.data    = w_i.data;
     assign w_o.strb    = w_i.strb;
     assign w_size_o    = wr_size_q[wr_w_q[WRITE_PTR_W-1:0]];
@@ -286,7 +287,7 @@ module fy_port_front
     logic   b_from_flush;
 
     assign b_take       = !b_valid_q || b_ready_i;
-    assign b_from_fifo  = b_take && b_valid_i && !flush_q;
+    assign b_from_fifo  = b_take && b_valid_i && !flush_q && link_i;
     assign b_from_flush = b_take && flush_q && (wr_b_q != wr_w_q);
     assign b_pop_o      = b_from_fifo;
     assign b_fire       = b_valid_q && b_ready_i;

@@ -16,6 +16,16 @@ package fy_port_pkg;
   localparam int unsigned ROB_WINDOW = 4;
   localparam int unsigned PAGE_OFFSET_W = 12;
 
+  // RESET HANDSHAKE
+  // Bit 1 is the request, bit 0 holds the crossing sides of its half in
+  // reset. Every step changes one bit.
+  typedef enum logic [1:0] {
+    LINK_OPEN  = 2'b00,
+    LINK_STOP  = 2'b10,
+    LINK_DOWN  = 2'b11,
+    LINK_LEAVE = 2'b01
+  } link_state_e;
+
   // CLOCK CROSSINGS
   typedef struct packed {
     logic [READ_TAG_W-1:0] tag;

@@ -1,11 +1,13 @@
 # AXI PORT UNIT TEST
 UNIT_PORT_DIR := $(BUILD)/port
-UNIT_PORT_SEEDS ?= 1 2 3 4
+# Seeds 1 to 4 draw a cclk near half the port clock, 5 to 7 a faster, a
+# slower and a nearly equal one.
+UNIT_PORT_SEEDS ?= 1 2 3 4 5 6 7
 UNIT_PORT_VARIANTS ?= rw ro
 UNIT_PORT_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/common/fy_async_fifo.sv rtl/common/fy_ram_1r1w.sv rtl/port/fy_port_pkg.sv \
 	rtl/port/fy_port_fifo.sv rtl/port/fy_port_burst.sv rtl/port/fy_port_rd_split.sv \
-	rtl/port/fy_port_wr_split.sv rtl/port/fy_port_rob.sv rtl/port/fy_port_stats.sv rtl/port/fy_port_front.sv \
+	rtl/port/fy_port_wr_split.sv rtl/port/fy_port_rob.sv rtl/port/fy_port_stats.sv rtl/port/fy_port_front.sv rtl/port/fy_port_reset.sv \
 	rtl/port/fy_port.sv
 UNIT_PORT_DEFINES_rw :=
 UNIT_PORT_DEFINES_ro := +define+TB_READ_ONLY

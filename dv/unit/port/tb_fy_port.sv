@@ -18,6 +18,7 @@ module tb_fy_port;
   localparam int unsigned DownCycles = 3;  // aclk cycles after which a down controller accepts nothing
   localparam int unsigned PhaseTransactions = 300;
   localparam int unsigned ResetRounds = 6;
+  localparam int unsigned ResetPhases = 16;  // reset events spread over one cclk period
 
   // CLOCKS
   // Clock edges fall on even picoseconds and reset events on odd ones.
@@ -93,6 +94,8 @@ module tb_fy_port;
   port_acfg_t                     acfg;
   logic                           stats_clear = 1'b0;
   port_stats_t                    stats;
+  logic                           reset_wake;
+  logic                           reset_busy;
 
   fy_port #(
       .PORT_ID   (PortId),
@@ -129,7 +132,9 @@ module tb_fy_port;
       .req_o         (req),
       .rob_wr_valid_i(rob_wr_valid),
       .rob_wr_i      (rob_wr),
-      .idle_o        (idle)
+      .idle_o        (idle),
+      .reset_wake_o  (reset_wake),
+      .reset_busy_o  (reset_busy)
   );
 
   // HELPERS
@@ -401,6 +406,9 @@ module tb_fy_port;
   int unsigned n_ctrl_resets = 0;
   int unsigned n_first_cycle = 0;
   int unsigned n_flush_in_reset = 0;
+  int unsigned n_nested_resets = 0;
+  int unsigned n_stopped_resets = 0;
+  int unsigned n_short_resets = 0;
   int unsigned max_reads = 0;
   int unsigned max_writes = 0;
   int unsigned stream_r_beats = 0;
@@ -809,9 +817,23 @@ module tb_fy_port;
   int unsigned init_wait = 0;
   logic slot_busy[NUM_CHANNELS][64];
   int unsigned busy_cycles = 0;  // cclk cycles with a read of this port in flight
+  logic watch_idle = 1'b0;  // no traffic, so idle_o must stay high through a port reset
 
   // Beat of the oldest expected write that the next admission is matched against.
   int unsigned wr_cursor = 0;
+
+  // PORT RESET WINDOW
+  // Written from the port reset rule of the specification: for four aclk
+  // cycles and then four cclk cycles after aresetn falls, requests queued
+  // before the reset may still be admitted. After that only an offer already
+  // waiting on a channel may be, once, and nothing else.
+  logic        late_window = 1'b0;
+  logic        late_held[NUM_CHANNELS] = '{default: 1'b0};
+  axi_txn      wr_late[$];  // expected writes from before the last port reset
+  int unsigned wr_late_cursor = 0;
+  int unsigned n_late_reads = 0;
+  int unsigned n_late_writes = 0;
+  int unsigned n_late_held = 0;
 
   function automatic logic write_matches(axi_txn t, int unsigned k, input mem_req_t value);
     logic [31:0] strb;
@@ -825,39 +847,40 @@ module tb_fy_port;
 
   // Takes the admitted write off the expected beats in AW order. Beats that
   // failed their region are passed over, and so are beats whose outcome is free.
-  function automatic void admit_write(input mem_req_t value);
+  function automatic void admit_write(ref axi_txn queue[$], ref int unsigned cursor,
+                                     input mem_req_t value);
     forever begin
       axi_txn t;
-      if (wr_expect.size() == 0) fail($sformatf("write to block %h not expected", value.baddr));
-      t = wr_expect[0];
-      if (wr_cursor > t.len) begin
-        void'(wr_expect.pop_front());
-        wr_cursor = 0;
+      if (queue.size() == 0) fail($sformatf("write to block %h not expected", value.baddr));
+      t = queue[0];
+      if (cursor > t.len) begin
+        void'(queue.pop_front());
+        cursor = 0;
         continue;
       end
-      if (!t.pass[wr_cursor] && !t.either[wr_cursor]) begin
-        wr_cursor++;
+      if (!t.pass[cursor] && !t.either[cursor]) begin
+        cursor++;
         continue;
       end
-      if (write_matches(t, wr_cursor, value)) begin
+      if (write_matches(t, cursor, value)) begin
         t.admitted++;
-        wr_cursor++;
-        if (wr_cursor > t.len) begin
-          void'(wr_expect.pop_front());
-          wr_cursor = 0;
+        cursor++;
+        if (cursor > t.len) begin
+          void'(queue.pop_front());
+          cursor = 0;
         end
         return;
       end
-      if (t.either[wr_cursor]) begin
-        wr_cursor++;
+      if (t.either[cursor]) begin
+        cursor++;
         continue;
       end
       fail($sformatf(
            "write to block %h strb %h does not match beat %0d of block %h",
            value.baddr,
            value.strb,
-           wr_cursor,
-           t.block[wr_cursor]
+           cursor,
+           t.block[cursor]
            ));
     end
   endfunction
@@ -872,6 +895,7 @@ module tb_fy_port;
         issued[c].delete();
         last_due[c] = 0;
         for (int s = 0; s < 64; s++) slot_busy[c][s] = 1'b0;
+        late_held[c] = 1'b0;
       end
       old_inflight = 0;
     end else begin
@@ -884,19 +908,32 @@ module tb_fy_port;
       // idle_o follows the count of reads in flight two cycles late.
       busy_cycles = (issued[0].size() != 0 || issued[1].size() != 0) ? busy_cycles + 1 : 0;
       if (busy_cycles > 2 && idle) fail("idle_o high while a read is in flight");
+      if (watch_idle && !idle) fail("idle_o low in a port reset with no traffic");
 
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         // ADMISSION
         if (req_valid[c] && req_ready[c]) begin
           mem_req_t value;
+          logic late;
           value = req[c];
           if (int'(value.port) != PortId) fail("request with the wrong port number");
           if (addr_channel(value.baddr) != 1'(c)) fail("request on the wrong channel");
-          if (value.baddr[24:23] != 2'(epoch)) fail("request from before a port reset admitted");
+          late = value.baddr[24:23] != 2'(epoch);
+          if (late) begin
+            if (!late_window && !late_held[c]) begin
+              fail($sformatf("request from before a port reset admitted on channel %0d", c));
+            end
+            if (!late_window) n_late_held++;
+          end
           if (!ctrl_ready) fail("request offered before the controller is ready");
           if (value.write) begin
             if (value.deadline != port_deadline) fail("write deadline differs from PORT_DEADLINE");
-            admit_write(value);
+            if (late) begin
+              admit_write(wr_late, wr_late_cursor, value);
+              n_late_writes++;
+            end else begin
+              admit_write(wr_expect, wr_cursor, value);
+            end
             n_wr_admit++;
           end else begin
             issued_t entry;
@@ -923,12 +960,17 @@ module tb_fy_port;
             entry.block = value.baddr;
             entry.due = (cclk_cycle + latency > last_due[c] + 1) ? cclk_cycle + latency
                 : last_due[c] + 1;
-            entry.old = 1'b0;
+            entry.old = late;
+            if (late) begin
+              old_inflight++;
+              n_late_reads++;
+            end
             last_due[c] = entry.due;
             issued[c].push_back(entry);
             n_rd_admit++;
           end
         end
+        late_held[c] = (late_window || late_held[c]) && req_valid[c] && !req_ready[c];
         req_ready[c] <= chance(admit_percent);
 
         // RETURN IN ISSUE ORDER
@@ -957,8 +999,9 @@ module tb_fy_port;
     logic     wait_q = 1'b0;
     mem_req_t held_q;
 
+    // A waiting offer must stay through a port reset as well.
     always @(posedge cclk) begin
-      if (crst_n && u_dut.c_rst_n) begin
+      if (crst_n) begin
         if (wait_q && (!req_valid[c] || req[c] != held_q)) fail("request changed before admission");
       end
       wait_q <= req_valid[c] && !req_ready[c];
@@ -984,6 +1027,7 @@ module tb_fy_port;
     check_counters();
     rd_expect.delete();
     wr_expect.delete();
+    wr_late.delete();
     wr_cursor = 0;
   endtask
 
@@ -992,16 +1036,39 @@ module tb_fy_port;
     writes_to_send = ReadOnly ? 0 : count;
   endtask
 
-  task automatic port_reset();
-    wait_aclk($urandom_range(600, 50));
-    #1;
-    aresetn = 1'b0;
+  // Phase of a reset event: after an aclk edge, or at a given offset in ps
+  // after a cclk edge. Offsets are odd, so the event never meets an edge.
+  task automatic reset_point(input int phase);
+    if (phase < 0) begin
+      #1;
+    end else begin
+      @(posedge cclk);
+      #(phase);
+    end
+  endtask
+
+  task automatic port_reset_begin();
+    logic [7:0] saved_rd[logic [26:0]][$];
     n_port_resets++;
     reads_to_send  = 0;
     writes_to_send = 0;
+    // Requests queued before the reset may still be admitted in the window.
+    saved_rd = rd_expect;
+    wr_late = wr_expect;
+    wr_late_cursor = wr_cursor;
     drop_all();
+    rd_expect = saved_rd;
     wr_cursor = 0;
     epoch = (epoch + 1) % 4;
+    late_window = 1'b1;
+    fork
+      begin
+        repeat (4) @(posedge aclk);
+        repeat (4) @(posedge cclk);
+        #1;
+        late_window = 1'b0;
+      end
+    join_none
     // Reads in flight are held back so that the port must wait for them.
     old_inflight = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -1010,6 +1077,13 @@ module tb_fy_port;
     end
     if (old_inflight != 0) n_held_returns++;
     hold_until = cclk_cycle + $urandom_range(400, 20);
+  endtask
+
+  task automatic port_reset(input int phase = -1);
+    wait_aclk((phase < 0) ? $urandom_range(600, 50) : $urandom_range(120, 10));
+    reset_point(phase);
+    aresetn = 1'b0;
+    port_reset_begin();
     wait_aclk($urandom_range(20, 1));
     @(negedge aclk);
     #1;
@@ -1024,9 +1098,7 @@ module tb_fy_port;
     force_issue = 1'b0;
   endtask
 
-  task automatic ctrl_reset(input logic hold_stopped);
-    wait_aclk($urandom_range(600, 50));
-    #1;
+  task automatic ctrl_reset_begin();
     cresetn = 1'b0;
     n_ctrl_resets++;
     // Everything outstanding is answered with SLVERR or was already answered.
@@ -1034,12 +1106,31 @@ module tb_fy_port;
       foreach (rd_by_id[i][j]) rd_by_id[i][j].reset_hit = 1'b1;
     end
     foreach (wr_order[i]) wr_order[i].reset_hit = 1'b1;
+    // Nothing queued before the reset may be admitted after it.
     wr_expect.delete();
     wr_cursor = 0;
+    wr_late.delete();
     rd_expect.delete();
     reads_to_send = 0;
     writes_to_send = 0;
     init_wait = $urandom_range(300, 0);
+  endtask
+
+  // A short pulse ends before the reset can reach the port through its aclk
+  // half, and nothing queued before it may be admitted after it.
+  task automatic ctrl_reset(input logic hold_stopped, input int phase = -1,
+                            input logic short_pulse = 1'b0);
+    wait_aclk((phase < 0) ? $urandom_range(600, 50) : $urandom_range(120, 10));
+    reset_point(phase);
+    ctrl_reset_begin();
+    if (short_pulse) begin
+      repeat ($urandom_range(3, 1)) @(posedge cclk);
+      #1;
+      cresetn = 1'b1;
+      n_short_resets++;
+      traffic(40);
+      return;
+    end
     wait_aclk($urandom_range(30, 1));
     // Every accepted transaction must be answered while the controller is
     // still in reset, here also with cclk stopped.
@@ -1070,6 +1161,108 @@ module tb_fy_port;
     @(posedge aclk);
     if (!ar_valid || (!ReadOnly && !aw_valid)) fail("first-cycle access not presented");
     n_first_cycle++;
+    traffic(40);
+  endtask
+
+  // Both resets overlap. With port_first the controller reset begins while
+  // the port is in reset, otherwise a port reset begins and ends inside a
+  // controller reset and must still run its handshake.
+  task automatic nested_reset(input logic port_first);
+    wait_aclk($urandom_range(300, 50));
+    #1;
+    if (port_first) begin
+      aresetn = 1'b0;
+      port_reset_begin();
+      wait_aclk($urandom_range(12, 1));
+      reset_point($urandom_range(cclk_period / 2 - 1) | 1);
+      ctrl_reset_begin();
+      wait_aclk($urandom_range(40, 4));
+      #1;
+      if (chance(50)) begin
+        cresetn = 1'b1;
+        wait_aclk($urandom_range(20, 1));
+        #1;
+        aresetn = 1'b1;
+      end else begin
+        aresetn = 1'b1;
+        wait_aclk($urandom_range(20, 1));
+        #1;
+        cresetn = 1'b1;
+      end
+    end else begin
+      ctrl_reset_begin();
+      wait_aclk($urandom_range(12, 1));
+      #1;
+      aresetn = 1'b0;
+      port_reset_begin();
+      wait_aclk($urandom_range(8, 2));
+      #1;
+      aresetn = 1'b1;
+      wait_aclk($urandom_range(40, 4));
+      reset_point($urandom_range(cclk_period / 2 - 1) | 1);
+      cresetn = 1'b1;
+    end
+    n_nested_resets++;
+    traffic(40);
+  endtask
+
+  task automatic wait_handshake_settled(input string what);
+    int unsigned guard;
+    guard = 0;
+    while (reset_busy || reset_wake) begin
+      @(posedge aclk);
+      if (++guard > 400) fail($sformatf("reset handshake not settled: %s", what));
+    end
+  endtask
+
+  task automatic wait_wake(input int unsigned bound, input string what);
+    int unsigned guard;
+    guard = 0;
+    while (!reset_wake) begin
+      @(posedge aclk);
+      if (++guard > bound) fail($sformatf("wake not raised %s with cclk stopped", what));
+    end
+  endtask
+
+  // The testbench acts as the clock generator: cclk stops while the port is
+  // idle, runs again once the wake output rises, and may stop again when the
+  // handshake no longer needs it. With a short pulse the port reset ends
+  // before cclk runs again.
+  task automatic port_reset_clock_stopped(input logic short_pulse);
+    repeat (2) @(posedge cclk);
+    watch_idle = 1'b1;
+    cclk_run = 1'b0;
+    wait_aclk($urandom_range(20, 2));
+    #1;
+    aresetn = 1'b0;
+    port_reset_begin();
+    wait_wake(4, "by a port reset");
+    if (short_pulse) begin
+      wait_aclk($urandom_range(6, 2));
+      #1;
+      aresetn = 1'b1;
+    end
+    wait_aclk($urandom_range(40, 5));
+    if (!reset_wake) fail("wake fell before cclk ran again");
+    if (ar_ready || aw_ready || w_ready) fail("port ready with its cclk half not yet reset");
+    cclk_run = 1'b1;
+    wait_handshake_settled("after cclk ran again");
+    if (!short_pulse) begin
+      // Parked in reset, so the clock may stop for the rest of the reset.
+      repeat (2) @(posedge cclk);
+      cclk_run = 1'b0;
+      wait_aclk($urandom_range(100, 10));
+      #1;
+      aresetn = 1'b1;
+      wait_wake(8, "by the end of a port reset");
+      wait_aclk($urandom_range(40, 5));
+      if (ar_ready || aw_ready || w_ready) fail("port ready with its cclk half still in reset");
+      cclk_run = 1'b1;
+      wait_handshake_settled("after the port reset ended");
+    end
+    repeat (4) @(posedge cclk);
+    watch_idle = 1'b0;
+    n_stopped_resets++;
     traffic(40);
   endtask
 
@@ -1289,6 +1482,41 @@ module tb_fy_port;
       wait_idle();
     end
 
+    // RESETS AT SIXTEEN CCLK PHASES
+    // Full-rate traffic, so that each reset meets waiting offers and busy
+    // crossings.
+    valid_percent   = 100;
+    admit_percent   = 85;
+    r_ready_percent = 95;
+    b_ready_percent = 95;
+    for (int i = 0; i < ResetPhases; i++) begin
+      traffic(PhaseTransactions / 4);
+      port_reset(((i * cclk_period) / ResetPhases) | 1);
+      wait_idle();
+    end
+    for (int i = 0; i < 2 * ResetPhases; i++) begin
+      traffic(PhaseTransactions / 4);
+      ctrl_reset(1'b0, (((i / 2) * cclk_period) / ResetPhases) | 1, i % 2 == 1);
+      wait_idle();
+    end
+
+    // OVERLAPPING RESETS
+    for (int i = 0; i < 6; i++) begin
+      traffic(PhaseTransactions / 4);
+      nested_reset(i % 2 == 0);
+      wait_idle();
+    end
+    valid_percent   = 70;
+    admit_percent   = 60;
+    r_ready_percent = 70;
+    b_ready_percent = 70;
+
+    // PORT RESET WITH CCLK STOPPED
+    for (int i = 0; i < 4; i++) begin
+      port_reset_clock_stopped(i % 2 == 1);
+      wait_idle();
+    end
+
     // RANDOM TRAFFIC AFTER THE RESETS
     traffic(PhaseTransactions);
     wait_idle();
@@ -1302,6 +1530,10 @@ module tb_fy_port;
         "port resets %0d (with held reads %0d), controller resets %0d, first-cycle accesses %0d",
         n_port_resets, n_held_returns, n_ctrl_resets, n_first_cycle);
     $display("controller resets answered with cclk stopped %0d", n_flush_in_reset);
+    $display("overlapping resets %0d, port resets with cclk stopped %0d, short controller resets %0d",
+             n_nested_resets, n_stopped_resets, n_short_resets);
+    $display("admitted after a port reset: reads %0d, writes %0d, waiting offers %0d",
+             n_late_reads, n_late_writes, n_late_held);
     $display("most outstanding reads %0d, writes %0d", max_reads, max_writes);
     $display("counter checks %0d, clears %0d, reads over 65535 cycles %0d", n_counter_checks,
              n_clears, n_long_latency);
@@ -1311,7 +1543,7 @@ module tb_fy_port;
     // The scenarios must have happened, or the run proves nothing.
     if (n_r_okay == 0 || n_r_region == 0 || n_r_flush == 0 || n_interleave == 0 || n_mixed == 0
         || n_held_returns == 0 || n_flush_in_reset == 0 || n_clears == 0
-        || n_counter_checks == 0) begin
+        || n_counter_checks == 0 || n_late_reads == 0) begin
       fail("a scenario of the test did not occur");
     end
     if (!ReadOnly && (n_b_okay == 0 || n_b_slverr == 0 || n_b_flush == 0 || n_wr_admit == 0)) begin
