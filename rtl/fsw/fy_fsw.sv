@@ -35,11 +35,13 @@ module fy_fsw
     input  logic        [NUM_CHANNELS-1:0] banks_idle_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           ports_idle_i,
+    input  logic                           port_reset_busy_i,
+    input  logic                           status_busy_i,         // status or event not yet in pclk
     output logic                           ref_settle_o,
     input  logic        [NUM_CHANNELS-1:0] ref_settled_i,
+    input  logic        [NUM_CHANNELS-1:0] ref_due_i,
     output logic                           self_refresh_o,
     input  logic        [NUM_CHANNELS-1:0] step_down_i,
-    input  logic        [NUM_CHANNELS-1:0] err_at_floor_i,
     // REAL-TIME PORT
     input  logic                           rt_present_i,
     input  logic                           rt_idle_i,
@@ -159,7 +161,8 @@ module fy_fsw
   sw_cmd_t                        sw_d;
   logic                           step_q;
   logic                           step_d;
-  logic        [NUM_CHANNELS-1:0] floor_q;
+  logic        [        SP_W-1:0] step_sp_q;  // one below the set point of the request
+  logic        [        SP_W-1:0] step_sp_d;
   ctrl_event_t                    event_q;
   ctrl_event_t                    event_d;
 
@@ -192,8 +195,8 @@ module fy_fsw
         .enable_i   (pd_enable),
         .leave_i    (pd_leave),
         .idle_i     (q_empty_i[c] && !inflight_i[c] && ports_idle_i),
+        .ref_due_i  (ref_due_i[c]),
         .pd_idle_i  (cfg_i.pd_idle),
-        .refi_i     (timing_q.t_refipb),
         .inj_valid_o(pd_valid[c]),
         .inj_cmd_o  (pd_cmd[c]),
         .inj_ready_i(inj_ready_i[c] && !inject_state),
@@ -254,6 +257,7 @@ module fy_fsw
   // COMMAND SELECTION
   logic [SP_W-1:0] step_target;
   logic            step_go;
+  logic            step_reached;
   logic            sw_go;
   logic            sr_go;
   logic            cancel;
@@ -262,20 +266,23 @@ module fy_fsw
   assign step_target = cur_sp_q + 1'b1;
   assign cancel = sw_cmd_valid_i && (sw_cmd_i.op == SW_NONE);
   assign idle_all = (&q_empty_i) && !(|inflight_i) && ports_idle_i;
-  assign want_action = step_q || sw_valid_q
+  assign want_action = (step_q && !step_reached) || sw_valid_q
       || ((cfg_i.sr_idle != '0) && (sr_count_q >= cfg_i.sr_idle));
   assign pd_leave = want_action;
 
   // A step-down goes ahead of a software switch to a higher rate. A software
   // switch to its rate or lower is served instead and makes the step-down
-  // moot. Channels leave power-down before any sequence starts.
+  // moot, and so does a switch that reached its rate while it waited.
+  // Channels leave power-down before any sequence starts.
+  assign step_reached = cur_sp_q >= step_sp_q;
+
   always_comb begin
     step_go = 1'b0;
     sw_go   = 1'b0;
     sr_go   = 1'b0;
     if ((state_q == S_IDLE) && (&pd_active)) begin
       if (step_q && !(sw_valid_q && (sw_q.op == SW_SWITCH) && (sw_q.sp >= step_target))) begin
-        step_go = 1'b1;
+        step_go = !step_reached;
       end else if (sw_valid_q) begin
         sw_go = 1'b1;
       end else if (want_action) begin
@@ -289,8 +296,12 @@ module fy_fsw
   logic mrw_next;
   logic mrw_done;
   logic quiet;
+  logic sr_leave;
+  logic stop_held;
 
   assign quiet = (count_q >= COUNT_W'(QUIET_SETTLE)) && !(|inflight_i) && (hold_q || (&q_empty_i));
+  assign sr_leave = sr_exit_q || !ports_idle_i || step_q || sw_valid_q;
+  assign stop_held = port_reset_busy_i || status_busy_i;
 
   always_comb begin
     state_d        = state_q;
@@ -320,6 +331,7 @@ module fy_fsw
     sw_valid_d     = sw_valid_q;
     sw_d           = sw_q;
     step_d         = step_q;
+    step_sp_d      = step_sp_q;
     event_d        = '0;
     phy_raise      = 1'b0;
     phy_lower      = 1'b0;
@@ -433,8 +445,15 @@ module fy_fsw
 
       // The clock generator may stop cclk after its acknowledge and runs it
       // again while wake_o is high, so the request is lowered at once.
+      // STATUS and pending events must reach pclk before the stop, because
+      // their copies need cclk edges. While a port reset or the status copy
+      // holds the stop back, an exit reason ends the wait, since the stop
+      // handshake may not start for a long time.
       S_SR_STOP: begin
-        if (!clk_req_o && clk_released) begin
+        if (!clk_req_o && stop_held && sr_leave) begin
+          sr_exit_d = 1'b0;
+          state_d   = S_SRX;
+        end else if (!clk_req_o && clk_released && !stop_held) begin
           clk_raise = 1'b1;
           stop_d    = 1'b1;
         end else if (clk_req_o && clk_acked) begin
@@ -450,11 +469,14 @@ module fy_fsw
         end
       end
 
+      // A port reset restarts cclk through wake_o. The device stays in
+      // self-refresh until the handshake of that port is over, and the clock
+      // may then stop again.
       S_SR_IDLE: begin
-        if (sr_exit_q || !ports_idle_i || step_q || sw_valid_q) begin
+        if (sr_leave) begin
           sr_exit_d = 1'b0;
           state_d   = S_SRX;
-        end else begin
+        end else if (!port_reset_busy_i) begin
           state_d = S_SR_STOP;
         end
       end
@@ -543,6 +565,9 @@ module fy_fsw
         end else if (idle_all) begin
           sr_count_d = sr_count_q;
         end
+        if (step_q && (step_reached || sw_go)) begin
+          step_d = 1'b0;
+        end
         if (sr_go || (sw_go && (sw_q.op == SW_SR_ENTER))) begin
           sw_valid_d   = sw_go ? 1'b0 : sw_valid_q;
           sr_mode_d    = 1'b1;
@@ -620,13 +645,14 @@ module fy_fsw
         sw_d       = sw_cmd_i;
       end
     end
-    if (ready_q && cfg_i.auto_step_down && (|step_down_i)) begin
-      step_d = 1'b1;
+    if (ready_q && cfg_i.auto_step_down && (|step_down_i) && (cur_sp_q != SP2)) begin
+      step_d    = 1'b1;
+      step_sp_d = cur_sp_q + 1'b1;
     end
     if (cur_sp_d == SP2) begin
       step_d = 1'b0;
     end
-    event_d.step_down = (|step_down_i) || (|(err_at_floor_i & ~floor_q));
+    event_d.step_down = |step_down_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -660,7 +686,7 @@ module fy_fsw
       sw_valid_q     <= 1'b0;
       sw_q           <= '0;
       step_q         <= 1'b0;
-      floor_q        <= '0;
+      step_sp_q      <= SP0;
       event_q        <= '0;
     end else begin
       state_q        <= state_d;
@@ -690,7 +716,7 @@ module fy_fsw
       sw_valid_q     <= sw_valid_d;
       sw_q           <= sw_d;
       step_q         <= step_d;
-      floor_q        <= err_at_floor_i;
+      step_sp_q      <= step_sp_d;
       event_q        <= event_d;
     end
   end
@@ -731,6 +757,18 @@ module fy_fsw
   `FY_ASSERT(a_hold_in_switch, hold_o |-> admit_stop_o && busy_q, clk_i, rst_ni)
   `FY_ASSERT(a_pd_only_idle, !(&pd_active) |-> state_q == S_IDLE, clk_i, rst_ni)
   `FY_ASSERT(a_stop_in_self_refresh, clk_stop_o |-> self_refresh_q, clk_i, rst_ni)
+  `FY_ASSERT(a_step_above_floor, step_q |-> cur_sp_q != SP2, clk_i, rst_ni)
+  `FY_ASSERT(a_step_one_down, step_go |-> cur_sp_q < step_sp_q, clk_i, rst_ni)
+  `FY_ASSERT(a_step_event, (|step_down_i) |=> event_o.step_down, clk_i, rst_ni)
+  `FY_ASSERT(a_no_stop_port_reset, clk_raise && (state_q == S_SR_STOP) |-> !port_reset_busy_i,
+             clk_i, rst_ni)
+  `FY_ASSERT(a_no_stop_status_busy, clk_raise && (state_q == S_SR_STOP) |-> !status_busy_i, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_stop_held_no_request,
+             (state_q == S_SR_STOP) && !clk_req_o && status_busy_i |=> !clk_req_o, clk_i, rst_ni)
+  `FY_ASSERT(a_port_reset_in_sr,
+             (state_q == S_SR_IDLE) && port_reset_busy_i && !sr_leave |=> state_q == S_SR_IDLE,
+             clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
 endmodule

@@ -3,38 +3,39 @@ module fy_fsw_pd
   import fy_pkg::*;
   import fy_fsw_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  enable_i,     // sequencer idle, power-down allowed
-    input  logic                  leave_i,      // sequencer needs the channel
-    input  logic                  idle_i,       // queue empty, no read in flight, ports idle
-    input  logic     [      15:0] pd_idle_i,    // cycles, zero never
-    input  logic     [REFI_W-1:0] refi_i,
-    output logic                  inj_valid_o,
-    output phy_cmd_t              inj_cmd_o,
-    input  logic                  inj_ready_i,
-    output logic                  down_o,       // device in power-down
-    output logic                  active_o      // no power-down command pending or in effect
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            enable_i,     // sequencer idle, power-down allowed
+    input  logic            leave_i,      // sequencer needs the channel
+    input  logic            idle_i,       // queue empty, no read in flight, ports idle
+    input  logic            ref_due_i,    // refresh pending on this channel
+    input  logic     [15:0] pd_idle_i,    // cycles, zero never
+    output logic            inj_valid_o,
+    output phy_cmd_t        inj_cmd_o,
+    input  logic            inj_ready_i,
+    output logic            down_o,       // device in power-down
+    output logic            active_o      // no power-down command pending or in effect
 );
 
   `include "fy_assert.svh"
 
-  pd_state_e              state_q;
-  pd_state_e              state_d;
-  logic      [      15:0] idle_count_q;
-  logic      [      15:0] idle_count_d;
-  logic      [REFI_W-1:0] down_count_q;
-  logic      [REFI_W-1:0] down_count_d;
+  pd_state_e        state_q;
+  pd_state_e        state_d;
+  logic      [15:0] idle_count_q;
+  logic      [15:0] idle_count_d;
+  logic             stay;
 
-  // A refresh comes due once per tREFIpb, and the scheduler cannot issue it
-  // in power-down, so the channel leaves on that interval.
+  // A due refresh restarts the idle count like a request does. The scheduler
+  // issues no REFpb in power-down, so the channel must stay out of it until
+  // the refresh has gone and the idle time has passed again.
+  assign stay = enable_i && !leave_i && idle_i && !ref_due_i;
+
   always_comb begin
     state_d      = state_q;
     idle_count_d = '0;
-    down_count_d = '0;
     unique case (state_q)
       PD_ACTIVE: begin
-        if (enable_i && !leave_i && idle_i && (pd_idle_i != '0)) begin
+        if (stay && (pd_idle_i != '0)) begin
           idle_count_d = idle_count_q + 1'b1;
           if (idle_count_q >= pd_idle_i - 1'b1) begin
             state_d = PD_ENTER;
@@ -47,8 +48,7 @@ module fy_fsw_pd
         end
       end
       PD_DOWN: begin
-        down_count_d = down_count_q + 1'b1;
-        if (leave_i || !idle_i || (down_count_q >= refi_i)) begin
+        if (!stay) begin
           state_d = PD_EXIT;
         end
       end
@@ -65,11 +65,9 @@ module fy_fsw_pd
     if (!rst_ni) begin
       state_q      <= PD_ACTIVE;
       idle_count_q <= '0;
-      down_count_q <= '0;
     end else begin
       state_q      <= state_d;
       idle_count_q <= idle_count_d;
-      down_count_q <= down_count_d;
     end
   end
 
@@ -86,5 +84,9 @@ module fy_fsw_pd
   `FY_ASSERT(a_enter_when_enabled, !enable_i && active_o |=> active_o, clk_i, rst_ni)
   `FY_ASSERT(a_ready_with_valid, inj_ready_i |-> inj_valid_o, clk_i, rst_ni)
   `FY_ASSERT(a_enter_to_down, state_q == PD_ENTER && inj_ready_i |=> down_o, clk_i, rst_ni)
+  `FY_ASSERT(a_no_entry_refresh_due, active_o && ref_due_i |=> active_o, clk_i, rst_ni)
+  `FY_ASSERT(a_refresh_due_exits, state_q == PD_DOWN && ref_due_i |=> state_q == PD_EXIT, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_exit_held, state_q == PD_EXIT && !inj_ready_i |=> state_q == PD_EXIT, clk_i, rst_ni)
 
 endmodule

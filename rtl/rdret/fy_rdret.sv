@@ -168,7 +168,9 @@ module fy_rdret
   // ERROR WINDOW
   // The cycle counter runs from one, so it is compared with the window length
   // directly and a window of zero cycles acts as one. The error of the last
-  // cycle of a window counts in that window.
+  // cycle of a window counts in that window. The step-down request pulses
+  // once in every window over the threshold, at SP2 too, because the
+  // sequencer raises the interrupt event from it and keeps the floor itself.
   logic [WindowWidth-1:0] window_count_q;
   logic [   ErrWidth-1:0] err_count_q;
   logic [   ErrWidth-1:0] err_sum;
@@ -195,7 +197,7 @@ module fy_rdret
       step_down_q    <= 1'b0;
       floor_q        <= 1'b0;
     end else begin
-      step_down_q <= new_excess && !at_floor;
+      step_down_q <= new_excess;
       if (window_end) begin
         window_count_q <= WindowWidth'(1);
         err_count_q    <= '0;
@@ -260,5 +262,7 @@ module fy_rdret
                    rst_ni)
   `FY_ASSERT(a_return_known, pop |-> !$isunknown({phy_rd_err_i, head}), clk_i, rst_ni)
   `FY_ASSERT(a_total_not_below_window, err_total_q >= 32'(err_count_q), clk_i, rst_ni)
+  `FY_ASSERT(a_step_over_thresh, step_down_q |-> $past(excess_now), clk_i, rst_ni)
+  `FY_ASSERT(a_step_once_per_window, step_down_q |-> !$past(excess_q), clk_i, rst_ni)
 
 endmodule

@@ -35,6 +35,7 @@ module fy_regs
     output mrw_table_t                    table_mrw_o,
     input  ctrl_status_t                  status_i,
     input  ctrl_event_t                   event_i,
+    output logic                          status_busy_o,
     // PORT CLOCKS
     input  logic         [ NUM_PORTS-1:0] aclk_i,
     input  logic         [ NUM_PORTS-1:0] arst_ni,
@@ -240,12 +241,17 @@ module fy_regs
   assign sw_cmd_o       = ctrl_fresh_valid ? sw_cmd_t'('0) : cmd_cclk;
 
   // STATUS COPY
-  // The status word is offered on every cycle, so neither handshake flag is needed.
-  logic status_ready;
-  logic unused_status_ready;
-  logic status_valid;
+  // The status word is offered on every cycle, so the ready flag is also the
+  // accept, and the pclk side needs no valid.
+  ctrl_status_t status_sent_q;  // word in flight
+  ctrl_status_t status_shown_q;  // last word known to be in pclk
+  logic         status_sent_valid_q;
+  logic         status_shown_valid_q;
+  logic         status_ready;
+  logic         status_valid;
+  logic         unused_status_valid;
 
-  assign unused_status_ready = status_ready ^ status_valid;
+  assign unused_status_valid = status_valid;
 
   fy_cdc_handshake #(
       .WIDTH($bits(ctrl_status_t))
@@ -298,6 +304,37 @@ module fy_regs
 
   assign event_sync = event_valid_pclk ? event_word : '0;
 
+  // DELIVERY TRACKING
+  // Ready comes back only after pclk has captured the word in flight, so that
+  // word counts as shown from then on.
+  ctrl_status_t status_delivered;
+  logic         status_delivered_valid;
+  logic         event_flight_q;
+
+  always_ff @(posedge cclk_i or negedge crst_ni) begin
+    if (!crst_ni) begin
+      status_sent_q        <= '0;
+      status_shown_q       <= '0;
+      status_sent_valid_q  <= 1'b0;
+      status_shown_valid_q <= 1'b0;
+      event_flight_q       <= 1'b0;
+    end else begin
+      if (status_ready) begin
+        status_sent_q        <= status_i;
+        status_shown_q       <= status_sent_q;
+        status_sent_valid_q  <= 1'b1;
+        status_shown_valid_q <= status_sent_valid_q;
+      end
+      event_flight_q <= event_accept || (event_flight_q && !event_ready);
+    end
+  end
+
+  assign status_delivered = status_ready ? status_sent_q : status_shown_q;
+  assign status_delivered_valid = status_ready ? status_sent_valid_q : status_shown_valid_q;
+
+  assign status_busy_o = !status_delivered_valid || (status_i != status_delivered)
+      || (|event_i) || (|event_q) || event_flight_q;
+
   // WAKE
   logic wake_q;
 
@@ -317,5 +354,13 @@ module fy_regs
   `FY_ASSERT(a_cmd_write_not_pending, cmd_write |-> !cmd_pending_q, pclk_i, prst_ni)
   `FY_ASSERT_KNOWN(a_wake_known, wake_o, pclk_i, prst_ni)
   `FY_ASSERT_KNOWN(a_sw_cmd_valid_known, sw_cmd_valid_o, cclk_i, crst_ni)
+  `FY_ASSERT_KNOWN(a_status_busy_known, status_busy_o, cclk_i, crst_ni)
+  `FY_ASSERT(a_event_not_busy, (|event_i) || (|event_q) |-> status_busy_o, cclk_i, crst_ni)
+  `FY_ASSERT(a_event_accept_flight, event_accept |=> !event_ready && event_flight_q, cclk_i,
+             crst_ni)
+  `FY_ASSERT(a_status_accept_flight, status_ready |=> !status_ready, cclk_i, crst_ni)
+  `FY_ASSERT(a_status_sent_in_link,
+             status_sent_valid_q |-> status_sent_q == u_status_handshake.src_data_q, cclk_i,
+             crst_ni)
 
 endmodule

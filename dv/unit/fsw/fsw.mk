@@ -1,10 +1,8 @@
 # SEQUENCER UNIT TEST
 UNIT_FSW_DIR := $(BUILD)/regs/fsw
 UNIT_FSW_SEEDS ?= 1 2 3 4
-UNIT_FSW_TESTS := main step_order sr_command_switch sr_idle_restart
-# Known issue: after a software switch to the step-down target, the step-down
-# still runs. These runs are reported as KNOWN and do not fail the target.
-UNIT_FSW_KNOWN := step_same_target
+UNIT_FSW_TESTS := main step_order step_same_target step_floor_events sr_command_switch \
+	sr_idle_restart sr_port_reset sr_status_hold pd_refresh pd_race
 UNIT_FSW_BIN := $(UNIT_FSW_DIR)/obj/Vtb_fy_fsw
 UNIT_FSW_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/fsw/fy_fsw_pkg.sv rtl/fsw/fy_fsw_hs.sv rtl/fsw/fy_fsw_pd.sv rtl/fsw/fy_fsw.sv
@@ -34,13 +32,3 @@ unit-fsw: $(UNIT_FSW_BIN)
 	  grep 'overhead max' $$log; \
 	  echo "unit-fsw $$1 seed $$2: PASS"; \
 	done
-	@for seed in $(UNIT_FSW_SEEDS); do for test in $(UNIT_FSW_KNOWN); do \
-	  log=$(UNIT_FSW_DIR)/$${test}_$$seed.log; \
-	  if $(UNIT_FSW_BIN) +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then \
-	    echo "unit-fsw $$test seed $$seed: PASS (listed as a known issue)"; \
-	  else \
-	    grep -m1 '^ERROR' $$log || tail -n 1 $$log; \
-	    echo "unit-fsw $$test seed $$seed: KNOWN"; \
-	  fi; \
-	done; done

@@ -57,7 +57,26 @@ module tb_fy_fsw;
     end
   end
 
-  assign wake = bench_wake || !ports_idle;
+  assign wake = bench_wake || !ports_idle || port_reset_busy;
+
+  // STATUS COPY MODEL
+  // Stands in for the register block. SELF_REFRESH reaches pclk a random
+  // number of cycles after it changes, and status_hold keeps the copy busy.
+  bit   status_model = 1'b0;
+  bit   status_hold = 1'b0;
+  logic sr_shown = 1'b0;
+
+  assign status_busy = status_model && (status_hold || (sr_state !== sr_shown));
+
+  initial begin
+    forever begin
+      @(posedge cclk);
+      if (sr_state !== sr_shown) begin
+        repeat ($urandom_range(40, 2)) @(posedge cclk);
+        sr_shown = sr_state;
+      end
+    end
+  end
 
   // RESET
   logic cresetn = 1'b1;
@@ -92,9 +111,11 @@ module tb_fy_fsw;
   logic        [NUM_CHANNELS-1:0] ref_settled = '0;
   logic                           self_refresh;
   logic        [NUM_CHANNELS-1:0] step_down = '0;
-  logic        [NUM_CHANNELS-1:0] err_at_floor = '0;
+  logic        [NUM_CHANNELS-1:0] ref_due;
   logic                           rt_present = 1'b0;
   logic                           ports_idle = 1'b0;
+  logic                           port_reset_busy = 1'b0;
+  logic                           status_busy;
   logic                           rt_idle = 1'b0;
   logic        [             7:0] rt_level = '0;
   logic        [NUM_CHANNELS-1:0] phy_req;
@@ -130,11 +151,13 @@ module tb_fy_fsw;
       .inflight_i          (inflight),
       .banks_idle_i        ('1),
       .ports_idle_i        (ports_idle),
+      .port_reset_busy_i   (port_reset_busy),
+      .status_busy_i       (status_busy),
       .ref_settle_o        (ref_settle),
       .ref_settled_i       (ref_settled),
+      .ref_due_i           (ref_due),
       .self_refresh_o      (self_refresh),
       .step_down_i         (step_down),
-      .err_at_floor_i      (err_at_floor),
       .rt_present_i        (rt_present),
       .rt_idle_i           (rt_idle),
       .rt_level_i          (rt_level),
@@ -251,28 +274,112 @@ module tb_fy_fsw;
     inj_ready_past <= inj_ready;
   end
 
+  // Power-down timing of the model, in cycles: PDE to PDX and PDX to any
+  // command.
+  int unsigned t_cke = 4;
+  int unsigned t_xp = 6;
+
+  // REFRESH MODEL
+  // One refresh comes due per tREFIpb while enabled. The model issues a due
+  // REFpb in a cycle with no injected command, outside power-down and after
+  // tXP. A test can add a due refresh at once with force_ref_req.
+  bit          ref_model_on = 1'b0;
+  int unsigned ref_credit          [NUM_CHANNELS] = '{default: 0};
+  int unsigned force_ref_req       [NUM_CHANNELS] = '{default: 0};
+  int unsigned force_ref_done      [NUM_CHANNELS] = '{default: 0};
+  bit          in_pd               [NUM_CHANNELS] = '{default: 0};
+  int unsigned hold_off            [NUM_CHANNELS] = '{default: 0};  // tCKE or tXP left
+  bit          in_xp               [NUM_CHANNELS] = '{default: 0};
+  longint      due_since           [NUM_CHANNELS] = '{default: 0};
+  int unsigned ref_issued          [NUM_CHANNELS] = '{default: 0};
+  int unsigned refi_count = 0;
+
+  always @(posedge cclk) begin
+    if (ref_model_on && (refi_count + 1 >= timing.t_refipb)) refi_count <= 0;
+    else if (ref_model_on) refi_count <= refi_count + 1;
+    else refi_count <= 0;
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_ref_due
+    assign ref_due[c] = ref_model_on && ((ref_credit[c] > 0) || (force_ref_req[c] != force_ref_done[c]));
+  end
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_sched
+    logic pde_valid_past = 1'b0;
+    logic ref_due_past = 1'b0;
+    logic idle_past = 1'b0;
+
     always @(posedge cclk or negedge rst_n) begin
       if (!rst_n) begin
         inj_ready[c]  <= 1'b0;
         inj_wait[c]   <= $urandom_range(3);
         inj_waited[c] <= 0;
+        in_pd[c]      <= 1'b0;
+        hold_off[c]   <= 0;
+        in_xp[c]      <= 1'b0;
       end else begin
         inj_ready[c] <= 1'b0;
+        if (hold_off[c] > 0) hold_off[c] <= hold_off[c] - 1;
+        if (hold_off[c] <= 1) in_xp[c] <= 1'b0;
+
+        // Refresh credit, due time and issue
+        begin
+          int unsigned credit;
+          credit = ref_credit[c];
+          if (ref_model_on && (refi_count + 1 >= timing.t_refipb)) credit++;
+          if (force_ref_req[c] != force_ref_done[c]) begin
+            credit++;
+            force_ref_done[c] <= force_ref_req[c];
+          end
+          if (ref_model_on && (ref_credit[c] > 0) && !inj_valid[c] && !in_pd[c]
+              && (hold_off[c] == 0)) begin
+            credit--;
+            ref_issued[c]++;
+            issued[c].push_back('{CMD_REFPB, 8'h00, 8'h00, cycle, 0});
+          end
+          if (!ref_model_on) credit = 0;
+          if ((ref_credit[c] == 0) && (credit > 0)) due_since[c] <= cycle;
+          else if (credit < ref_credit[c]) due_since[c] <= cycle;
+          if ((credit > 0) && (ref_credit[c] > 0)
+              && (cycle - due_since[c] == longint'(timing.t_refipb))) begin
+            check(1'b0, $sformatf(
+                  "ch%0d: refresh due for %0d cycles and not issued", c, timing.t_refipb));
+          end
+          ref_credit[c] <= credit;
+        end
+
+        // Power-down entry only with the channel idle and no refresh due
+        if (inj_valid[c] && (inj_cmd[c].cmd == CMD_PDE) && !pde_valid_past) begin
+          check(!ref_due_past && idle_past, $sformatf(
+                "ch%0d: PDE raised with a refresh due or the channel busy", c));
+        end
+        pde_valid_past <= inj_valid[c] && (inj_cmd[c].cmd == CMD_PDE);
+        ref_due_past   <= ref_due[c];
+        idle_past      <= q_empty[c] && !inflight[c] && ports_idle;
+
         if (inj_valid[c] && inj_ready[c]) begin
           if (inj_cmd[c].cmd inside {CMD_PREAB, CMD_SRE}) begin
             check(!inflight[c] && (hold || q_empty[c]), $sformatf(
                   "ch%0d: %s with the channel not quiet", c, inj_cmd[c].cmd.name()));
+          end
+          if (inj_cmd[c].cmd == CMD_PDE) begin
+            in_pd[c]    <= 1'b1;
+            hold_off[c] <= t_cke;
+          end
+          if (inj_cmd[c].cmd == CMD_PDX) begin
+            in_pd[c]    <= 1'b0;
+            hold_off[c] <= t_xp;
+            in_xp[c]    <= 1'b1;
           end
           issued[c].push_back('{inj_cmd[c].cmd, inj_cmd[c].mr_addr, inj_cmd[c].mr_data, cycle,
                               inj_waited[c]});
           inj_waited[c] <= 0;
           inj_wait[c]   <= ($urandom_range(7) == 0) ? $urandom_range(30, 8) : $urandom_range(3);
         end else if (inj_valid[c]) begin
-          if (inj_wait[c] == 0) begin
+          if (inj_wait[c] == 0 && hold_off[c] <= 1) begin
             inj_ready[c] <= 1'b1;
           end else begin
-            inj_wait[c]   <= inj_wait[c] - 1;
+            if (inj_wait[c] > 0) inj_wait[c] <= inj_wait[c] - 1;
             inj_waited[c] <= inj_waited[c] + 1;
           end
         end
@@ -366,6 +473,8 @@ module tb_fy_fsw;
         check(clk_stop || (&phy_req && &phy_ack),
               "clock request outside an acknowledged PHY request");
         check(!clk_stop || sr_state, "clock stop request outside self-refresh");
+        check(!clk_stop || !port_reset_busy, "clock stop request during a port reset");
+        check(!clk_stop || !status_busy, "clock stop request before the status reached pclk");
         clk_edge_cycle = cycle;
         clk_acked_seen = 1'b0;
       end
@@ -645,60 +754,242 @@ module tb_fy_fsw;
     return 1'b1;
   endfunction
 
-  task automatic test_power_down();
-    int unsigned pde;
+  // Walks the command log of a channel in power-down tests. PDE and PDX
+  // alternate, REFpb comes only outside power-down, and an entry follows the
+  // last REFpb by PD_IDLE cycles at least. The log may start in power-down.
+  function automatic void check_pd_log(input int c, input string what);
+    bit     down;
+    longint last_ref;
+    down = (issued[c].size() > 0) && (issued[c][0].cmd == CMD_PDX);
+    last_ref = -1;
+    foreach (issued[c][i]) begin
+      unique case (issued[c][i].cmd)
+        CMD_PDE: begin
+          check(!down, $sformatf("%s ch%0d: PDE in power-down", what, c));
+          if (last_ref >= 0) begin
+            check(issued[c][i].cycle - last_ref >= longint'(cfg.pd_idle), $sformatf(
+                  "%s ch%0d: PDE %0d cycles after REFpb, PD_IDLE %0d",
+                  what,
+                  c,
+                  issued[c][i].cycle - last_ref,
+                  cfg.pd_idle
+                  ));
+          end
+          down = 1'b1;
+        end
+        CMD_PDX: begin
+          check(down, $sformatf("%s ch%0d: PDX outside power-down", what, c));
+          down = 1'b0;
+        end
+        CMD_REFPB: last_ref = issued[c][i].cycle;
+        default:
+        check(1'b0, $sformatf("%s ch%0d: %s in a power-down test", what, c, issued[c][i].cmd.name()
+              ));
+      endcase
+    end
+  endfunction
+
+  function automatic int unsigned count_cmd(input int c, input phy_cmd_e cmd);
+    int unsigned n = 0;
+    foreach (issued[c][i]) if (issued[c][i].cmd == cmd) n++;
+    return n;
+  endfunction
+
+  task automatic pd_setup(input int unsigned pd_idle);
     for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
     #1;
     q_empty = '1;
     inflight = '0;
     ports_idle = 1'b1;
-    cfg.pd_idle = 16'd20;
+    ref_model_on = 1'b1;
+    cfg.pd_idle = 16'(pd_idle);
+  endtask
+
+  task automatic pd_teardown();
     `WAIT_FOR("power-down", power_down === 2'b11)
-    // Refresh exits: the channels leave at least once per tREFIpb
+    #1;
+    ports_idle   = 1'b0;
+    ref_model_on = 1'b0;
+    cfg.pd_idle  = 16'd0;
+    `WAIT_FOR("power-down exit", power_down === 2'b00)
+    wait_cycles(t_xp + 2);
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+  endtask
+
+  // LONG IDLE IN POWER-DOWN
+  // Each refresh interval brings an exit, the REFpb and a new entry after
+  // PD_IDLE cycles.
+  task automatic test_pd_refresh();
+    int unsigned intervals;
+    int unsigned issued_before[NUM_CHANNELS];
+    intervals = $urandom_range(10, 6);
+    pd_setup($urandom_range(timing.t_refipb / 2, 1));
+    `WAIT_FOR("power-down", power_down === 2'b11)
+    for (int c = 0; c < NUM_CHANNELS; c++) issued_before[c] = ref_issued[c];
+    wait_cycles(intervals * timing.t_refipb);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check_pd_log(c, "long power-down");
+      check(ref_issued[c] - issued_before[c] >= intervals - 1, $sformatf(
+            "ch%0d: %0d REFpb in %0d refresh intervals",
+            c,
+            ref_issued[c] - issued_before[c],
+            intervals
+            ));
+      check(count_cmd(c, CMD_PDE) >= intervals, $sformatf(
+            "ch%0d: %0d PDE in %0d refresh intervals", c, count_cmd(c, CMD_PDE), intervals));
+    end
+    $display("%0t: long power-down, %0d intervals of %0d cycles, PD_IDLE %0d, PDE %0d %0d", $time,
+             intervals, timing.t_refipb, cfg.pd_idle, count_cmd(0, CMD_PDE), count_cmd(1, CMD_PDE));
+    pd_teardown();
+  endtask
+
+  task automatic test_power_down();
+    pd_setup(20);
+    `WAIT_FOR("power-down", power_down === 2'b11)
     wait_cycles(3 * timing.t_refipb + 60);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      pde = 0;
-      foreach (issued[c][i]) if (issued[c][i].cmd == CMD_PDE) pde++;
-      check(pde >= 3, $sformatf("ch%0d: %0d PDE in three refresh intervals", c, pde));
-      check(only_cmds(c, CMD_PDE, CMD_PDX), $sformatf("ch%0d: other command in power-down", c));
-      for (int i = 1; i < issued[c].size(); i++) begin
-        check(issued[c][i].cmd != issued[c][i-1].cmd, $sformatf("ch%0d: PDE and PDX unpaired", c));
-      end
+      check(count_cmd(c, CMD_PDE) >= 3, $sformatf(
+            "ch%0d: %0d PDE in three refresh intervals", c, count_cmd(c, CMD_PDE)));
+      check_pd_log(c, "power-down");
     end
-    // A request on one channel wakes only that channel. The other leaves
-    // only when its refresh interval ends. The request comes right after an
-    // entry, so an exit within the bound below is not a refresh exit.
+    // A request on one channel wakes only that channel, so every exit of
+    // the other one in that time is followed by its REFpb.
     `WAIT_FOR("power-down", power_down === 2'b11)
     begin
-      int unsigned entries;
       int unsigned waited;
-      entries = issued[0].size();
-      `WAIT_FOR("channel 0 entry", issued[0].size() > entries + 1)
+      int unsigned mark;
+      longint      limit;
+      mark = issued[1].size();
       #1;
       q_empty[0] = 1'b0;
       waited = 0;
-      while (power_down[0] && waited < 40) begin
+      while (power_down[0] && waited < 40 + t_cke) begin
         @(posedge cclk);
         waited++;
       end
       check(!power_down[0], "channel 0 stayed in power-down with a request");
-    end
-    wait_cycles(20);
-    for (int i = 1; i < issued[1].size(); i++) begin
-      if (issued[1][i].cmd == CMD_PDX && issued[1][i].cycle > cycle - 25) begin
-        check(issued[1][i].cycle - issued[1][i-1].cycle >= timing.t_refipb,
-              "channel 1 left power-down on a channel 0 request");
+      wait_cycles(20);
+      // Exits up to here must be followed by their REFpb after tXP
+      limit = cycle;
+      wait_cycles(t_xp + 40);
+      for (int i = mark; i < issued[1].size(); i++) begin
+        if (issued[1][i].cmd == CMD_PDX && issued[1][i].cycle < limit) begin
+          check(i + 1 < issued[1].size() && issued[1][i+1].cmd == CMD_REFPB,
+                "channel 1 left power-down on a channel 0 request");
+        end
       end
     end
     #1;
     q_empty[0] = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) check_pd_log(c, "power-down request");
     // A switch takes both channels out first
     `WAIT_FOR("power-down", power_down === 2'b11)
     #1;
-    ports_idle  = 1'b0;
-    cfg.pd_idle = 16'd0;
+    ref_model_on = 1'b0;
+    ports_idle   = 1'b0;
+    cfg.pd_idle  = 16'd0;
     for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
     run_switch((cur_sp == SP0) ? 1 : 0, 1'b0, 1'b0);
+  endtask
+
+  // RACES AT POWER-DOWN ENTRY AND EXIT
+  // A request or a due refresh reaches the sequencer in the cycle the PDE or
+  // the PDX is taken, or while tCKE or tXP runs. The channel must come out
+  // (or stay out) and the refresh must be issued, with the model's tCKE and
+  // tXP kept by holding each command until it is taken.
+  typedef enum int {
+    RACE_PDE,
+    RACE_CKE,
+    RACE_PDX,
+    RACE_XP
+  } race_at_e;
+
+  task automatic wait_race_point(input int c, input race_at_e at);
+    int unsigned waited = 0;
+    forever begin
+      @(negedge cclk);
+      waited++;
+      if (waited > StepTimeout) begin
+        check(1'b0, $sformatf("race ch%0d: point %s never reached", c, at.name()));
+        return;
+      end
+      unique case (at)
+        RACE_PDE: if (inj_valid[c] && inj_ready[c] && inj_cmd[c].cmd == CMD_PDE) return;
+        RACE_PDX: if (inj_valid[c] && inj_ready[c] && inj_cmd[c].cmd == CMD_PDX) return;
+        RACE_CKE: if (in_pd[c] && hold_off[c] > 1 && $urandom_range(1)) return;
+        default:  if (in_xp[c] && hold_off[c] > 1 && $urandom_range(1)) return;
+      endcase
+    end
+  endtask
+
+  task automatic pd_race(input int c, input race_at_e at, input bit by_refresh);
+    string       what;
+    longint      start;
+    int unsigned refs;
+    int unsigned held;
+    int unsigned waited;
+    int unsigned mark;
+    what = $sformatf("race ch%0d %s at %s", c, by_refresh ? "refresh" : "request", at.name());
+    `WAIT_FOR("power-down", power_down[c] === 1'b1)
+    wait_race_point(c, at);
+    start = cycle;
+    refs  = ref_issued[c];
+    mark  = issued[c].size();
+    if (by_refresh) force_ref_req[c]++;
+    else q_empty[c] = 1'b0;
+    held   = $urandom_range(60, 20);
+    waited = 0;
+    if (by_refresh) begin
+      while ((ref_credit[c] != 0 || force_ref_req[c] != force_ref_done[c])
+             && waited < 60 + t_cke + t_xp) begin
+        @(posedge cclk);
+        waited++;
+      end
+      check(ref_credit[c] == 0 && ref_issued[c] > refs, $sformatf(
+            "%s: refresh still due after %0d cycles", what, waited));
+    end else begin
+      // The channel leaves within the command waits and stays out. A PDE
+      // taken in the cycle of the request shows only after that cycle.
+      @(posedge cclk);
+      #1;
+      while (power_down[c] && waited < 40 + t_cke) begin
+        @(posedge cclk);
+        #1;
+        waited++;
+      end
+      check(!power_down[c], $sformatf("%s: channel left in power-down", what));
+      repeat (held) begin
+        @(posedge cclk);
+        #1;
+        check(!power_down[c], $sformatf("%s: power-down with a request", what));
+      end
+      for (int i = mark; i < issued[c].size(); i++) begin
+        if (issued[c][i].cmd == CMD_PDE) begin
+          check(issued[c][i].cycle <= start, $sformatf(
+                "%s: PDE %0d cycles after the request", what, issued[c][i].cycle - start));
+        end
+      end
+      #1;
+      q_empty[c] = 1'b1;
+    end
+    check_pd_log(c, what);
+    $display("%0t: %s done", $time, what);
+  endtask
+
+  // Every point with both kinds, twice, then once more with a new PD_IDLE
+  // from a fresh log.
+  task automatic test_pd_race();
+    pd_setup($urandom_range(12, 3));
+    for (int n = 0; n < 24; n++) begin
+      if (n == 16) begin
+        `WAIT_FOR("power-down", power_down === 2'b11)
+        #1;
+        cfg.pd_idle = 16'($urandom_range(12, 1));
+        for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+      end
+      pd_race($urandom_range(1), race_at_e'((n / 2) % 4), n[0] ^ (n >= 16));
+    end
+    pd_teardown();
   endtask
 
   task automatic test_self_refresh_command();
@@ -838,6 +1129,191 @@ module tb_fy_fsw;
   // A switch to the step-down target replaces it
   task automatic test_step_same_target();
     run_step_race(0, 1, '{0, 1});
+    run_step_before_ack();
+  endtask
+
+  // A step-down requested at SP0 while a switch to SP1 runs is dropped once
+  // that switch has reached SP1.
+  task automatic run_step_before_ack();
+    string what;
+    what = "step-down at SP0 during a switch to SP1";
+    if (cur_sp != SP0) run_switch(0, 1'b0, 1'b0);
+    #1;
+    cfg.auto_step_down = 1'b1;
+    phy_delay_min = 30;
+    phy_delay_max = 40;
+    clk_change_log.delete();
+    send_cmd(SW_SWITCH, 1);
+    `WAIT_FOR("switch busy", switch_busy === 1'b1)
+    check(cur_sp == SP0, $sformatf("%s: set point changed before the step-down", what));
+    #1;
+    step_down[$urandom_range(1)] = 1'b1;
+    @(posedge cclk);
+    #1;
+    step_down = '0;
+    wait_switches_end();
+    check(clk_change_log.size() == 1 && clk_change_log[0] == 1, $sformatf(
+          "%s: clock changes to %p, expected '{1}", what, clk_change_log));
+    check(cur_sp == SP1 && clk_sp_now == SP1 && timing == sp_timing[SP1], $sformatf(
+          "%s: final set point SP%0d", what, cur_sp));
+    #1;
+    cfg.auto_step_down = 1'b0;
+    phy_delay_min = 1;
+    phy_delay_max = 8;
+  endtask
+
+  // ERROR EVENTS AT THE FLOOR
+  // Every window over the threshold raises one STEP_DOWN event, whether or
+  // not the step is taken. At SP2 no switch may start, and above it none may
+  // start with AUTO_STEP_DOWN clear.
+  task automatic test_step_floor_events();
+    int unsigned events;
+    int unsigned dones;
+    int unsigned windows;
+    int unsigned target;
+    bit          started;
+    string       what;
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      target = (phase < 2) ? SP2 : SP1;
+      if (cur_sp != target) run_switch(target, 1'b0, 1'b0);
+      #1;
+      cfg.auto_step_down = (phase == 1);
+      what = $sformatf("SP%0d, AUTO_STEP_DOWN %0d", target, cfg.auto_step_down);
+      events = step_event_count;
+      dones = switch_done_count;
+      windows = $urandom_range(8, 3);
+      started = 1'b0;
+      for (int unsigned w = 0; w < windows; w++) begin
+        @(posedge cclk);
+        #1;
+        step_down = ($urandom_range(2) == 0) ? 2'b11 : NUM_CHANNELS'(1 << $urandom_range(1));
+        @(posedge cclk);
+        #1;
+        step_down = '0;
+        repeat ($urandom_range(
+            40, 5
+        )) begin
+          @(posedge cclk);
+          if (switch_busy || table_req || admit_stop) started = 1'b1;
+        end
+      end
+      check(step_event_count == events + windows, $sformatf(
+            "%s: %0d STEP_DOWN events for %0d windows over the threshold",
+            what,
+            step_event_count - events,
+            windows
+            ));
+      check(!started && switch_done_count == dones && cur_sp == target, $sformatf(
+            "%s: a switch started", what));
+    end
+    #1;
+    cfg.auto_step_down = 1'b0;
+  endtask
+
+  // PORT RESET WITH CCLK STOPPED
+  // The port reset request raises wake, cclk runs, and the device stays in
+  // self-refresh until the reset handshake is over. The clock then stops
+  // again, and a later exit command still works.
+  task automatic test_sr_port_reset();
+    int unsigned stops;
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+      #1;
+      ports_idle = 1'b1;
+      stops = clk_stops;
+      send_cmd(SW_SR_ENTER, 0);
+      `WAIT_FOR("self-refresh", sr_state === 1'b1)
+      wait (clk_stops > stops);
+      #($urandom_range(100_000, 1_000));
+      check(!cclk_run, "cclk running before the port reset");
+      stops = clk_stops;
+      port_reset_busy = 1'b1;
+      wait (cclk_run);
+      repeat ($urandom_range(
+          300, 20
+      )) begin
+        @(posedge cclk);
+        check(sr_state, "self-refresh left during a port reset");
+      end
+      #1;
+      port_reset_busy = 1'b0;
+      wait (clk_stops > stops);
+      check(sr_state, "self-refresh left after the port reset");
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        expect_cmd(c, CMD_PREAB, $sformatf("port reset %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRE, $sformatf("port reset %0d ch%0d", round, c));
+        check(issued[c].size() == 0, $sformatf(
+              "port reset %0d ch%0d: %0d commands in self-refresh", round, c, issued[c].size()));
+      end
+      // A port reset that ends while an exit is asked for
+      #1;
+      bench_wake = 1'b1;
+      if (round == 2) port_reset_busy = 1'b1;
+      send_cmd(SW_SR_EXIT, 0);
+      `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+      `WAIT_FOR("admission", admit_stop === 1'b0)
+      #1;
+      port_reset_busy = 1'b0;
+      bench_wake = 1'b0;
+      ports_idle = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        expect_cmd(c, CMD_SRX, $sformatf("port reset %0d ch%0d", round, c));
+        check(issued[c].size() == 0, $sformatf("port reset %0d ch%0d: extra commands", round, c));
+      end
+      wait_cycles($urandom_range(20, 1));
+    end
+  endtask
+
+  // STATUS COPY BEFORE THE CLOCK STOP
+  // The stop request waits while the status copy is busy. An exit command in
+  // that wait leaves self-refresh with no stop at all.
+  task automatic test_sr_status_hold();
+    int unsigned stops;
+    status_model = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+      #1;
+      ports_idle  = 1'b1;
+      status_hold = 1'b1;
+      stops       = clk_stops;
+      send_cmd(SW_SR_ENTER, 0);
+      `WAIT_FOR("self-refresh", sr_state === 1'b1)
+      repeat ($urandom_range(
+          200, 5
+      )) begin
+        @(posedge cclk);
+        check(cclk_run && (clk_stops == stops) && !clk_req, $sformatf(
+              "round %0d: clock stop asked for while the status copy is busy", round));
+      end
+      if (round == 1) begin
+        send_cmd(SW_SR_EXIT, 0);
+        `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+        check(clk_stops == stops, "clock stopped before an exit in the status wait");
+        #1;
+        status_hold = 1'b0;
+      end else begin
+        #1;
+        status_hold = 1'b0;
+        wait (clk_stops > stops);
+        check(sr_shown === 1'b1, $sformatf("round %0d: clock stopped before SELF_REFRESH", round));
+        #1;
+        bench_wake = 1'b1;
+        send_cmd(SW_SR_EXIT, 0);
+        `WAIT_FOR("self-refresh exit", sr_state === 1'b0)
+      end
+      `WAIT_FOR("admission", admit_stop === 1'b0)
+      #1;
+      bench_wake = 1'b0;
+      ports_idle = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        expect_cmd(c, CMD_PREAB, $sformatf("status hold %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRE, $sformatf("status hold %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRX, $sformatf("status hold %0d ch%0d", round, c));
+        check(issued[c].size() == 0, $sformatf("status hold %0d ch%0d: extra commands", round, c));
+      end
+      wait_cycles($urandom_range(60, 45));
+    end
+    status_model = 1'b0;
   endtask
 
   // SWITCH AFTER A SOFTWARE SELF-REFRESH
@@ -998,8 +1474,29 @@ module tb_fy_fsw;
         run_init($urandom_range(2));
         test_sr_idle_restart();
       end
+      "step_floor_events": begin
+        run_init($urandom_range(2));
+        test_step_floor_events();
+      end
+      "sr_port_reset": begin
+        run_init($urandom_range(2));
+        test_sr_port_reset();
+      end
+      "pd_refresh": begin
+        run_init($urandom_range(2));
+        test_pd_refresh();
+      end
+      "sr_status_hold": begin
+        run_init($urandom_range(2));
+        test_sr_status_hold();
+      end
+      "pd_race": begin
+        run_init($urandom_range(2));
+        test_pd_race();
+      end
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
+    if (test inside {"pd_refresh", "pd_race"}) check_switch_handshakes("switch after power-down");
 
     $display("tb_fy_fsw: %0d switches, overhead max %0d mean %0d cycles (limit %0d)", switch_count,
              overhead_max, (switch_count == 0) ? 0 : overhead_sum / switch_count, OverheadLimit);
@@ -1033,22 +1530,29 @@ module tb_fy_fsw;
     if (cur_sp == SP2) run_switch(0, 1'b0, 1'b0);
     run_switch(cur_sp + 1, 1'b0, 1'b1);
 
-    // Step-down takes precedence over a pending switch to a higher rate
+    // Step-down takes precedence over a pending switch to a higher rate. The
+    // step-down comes once SP1 is active, because one requested at SP0 is
+    // dropped when the switch reaches SP1. The slow PHY release keeps the
+    // switch busy after that.
     if (cur_sp != SP0) run_switch(0, 1'b1, 1'b0);
     begin
       int unsigned dones;
       dones = switch_done_count;
       table_delay_extra = 40;
+      phy_delay_min = 30;
+      phy_delay_max = 40;
       send_cmd(SW_SWITCH, 1);
       `WAIT_FOR("busy", switch_busy === 1'b1)
       send_cmd(SW_SWITCH, 0);
-      @(posedge cclk);
+      `WAIT_FOR("first set point", (cur_sp == SP1) && switch_busy)
       #1;
       step_down = 2'b01;
       @(posedge cclk);
       #1;
       step_down = '0;
       table_delay_extra = 0;
+      phy_delay_min = 1;
+      phy_delay_max = 8;
       `WAIT_FOR("first switch end", switch_busy === 1'b0)
       `WAIT_FOR("second switch", switch_busy === 1'b1)
       `WAIT_FOR("second table request", table_req === 1'b1)

@@ -6,7 +6,7 @@ UNIT_RDRET_BIN := $(UNIT_RDRET_DIR)/obj/Vtb_fy_rdret
 UNIT_RDRET_RTL := rtl/common/fy_pkg.sv rtl/rdret/fy_rdret.sv
 UNIT_RDRET_TB := dv/unit/rdret/tb_fy_rdret.sv
 UNIT_RDRET_SEEDS ?= 1 2 3
-UNIT_RDRET_TESTS := random window window1 reset
+UNIT_RDRET_TESTS := random window window1 window_floor reset
 
 
 .PHONY: unit-rdret lint-rdret

@@ -96,8 +96,8 @@ module tb_fy_rdret;
     logic [AXI_DATA_W-1:0] data;
   } expect_t;
 
-  queue_entry_t state                                         [DEPTH];
-  phy_read_t    phy_queue                                     [    $];
+  queue_entry_t state                                                   [DEPTH];
+  phy_read_t    phy_queue                                               [    $];
   int unsigned  tags;  // issued reads not yet returned
   expect_t      expected;
 
@@ -128,6 +128,9 @@ module tb_fy_rdret;
   int unsigned  step_downs = 0;
   int unsigned  floor_sets = 0;
   int unsigned  floor_clears = 0;
+  int unsigned  floor_steps = 0;  // windows over the threshold at SP2
+  int unsigned  floor_runs = 0;  // such windows right after another one
+  bit           last_window_excess = 1'b0;
   int unsigned  full_cycles = 0;
   int unsigned  resets_done = 0;
   int unsigned  checks = 0;
@@ -145,6 +148,7 @@ module tb_fy_rdret;
     window_excess = 1'b0;
     expect_step_down = 1'b0;
     floor = 1'b0;
+    last_window_excess = 1'b0;
     total_errors = 0;
   endfunction
 
@@ -290,14 +294,16 @@ module tb_fy_rdret;
       window_errors++;
       total_errors++;
     end
+    // One step-down request for every window over the threshold, at SP2 too
     if ((window_errors > int'(cfg.err_thresh)) && !window_excess) begin
       window_excess = 1'b1;
+      expect_step_down = 1'b1;
+      step_downs++;
       if (cur_sp == SP2) begin
         floor_sets += floor ? 0 : 1;
         floor = 1'b1;
-      end else begin
-        expect_step_down = 1'b1;
-        step_downs++;
+        floor_steps++;
+        floor_runs += last_window_excess ? 1 : 0;
       end
     end
     window_pos++;
@@ -306,6 +312,7 @@ module tb_fy_rdret;
         floor_clears += floor ? 1 : 0;
         floor = 1'b0;
       end
+      last_window_excess = window_excess;
       window_pos = 0;
       window_errors = 0;
       window_excess = 1'b0;
@@ -475,6 +482,12 @@ module tb_fy_rdret;
         cfg.err_thresh = 16'd0;
         sp_change_percent = 3;
       end
+      "window_floor": begin
+        cfg.err_window = 24'($urandom_range(20, 60));
+        cfg.err_thresh = 16'($urandom_range(0, 2));
+        cur_sp = SP2;
+        sp_change_percent = 0;
+      end
       "reset": begin
         reset_percent = 70;
       end
@@ -505,6 +518,8 @@ module tb_fy_rdret;
              rearms, step_downs);
     $display("floor set %0d cleared %0d, full tag FIFO cycles %0d, resets %0d", floor_sets,
              floor_clears, full_cycles, resets_done);
+    $display("windows over the threshold at SP2 %0d, of them after another %0d", floor_steps,
+             floor_runs);
 
     // the run must have exercised what it is named for
     if ((rob_writes == 0) || (rob_errors == 0) || (rearms == 0)) begin
@@ -516,6 +531,9 @@ module tb_fy_rdret;
     if ((test_name inside {"window", "window1"}) &&
         ((step_downs == 0) || (floor_sets == 0) || (floor_clears == 0))) begin
       error("window test missed a step-down, a floor set or a floor clear");
+    end
+    if ((test_name == "window_floor") && (floor_runs < 3)) begin
+      error("fewer than three windows over the threshold right after another at SP2");
     end
     if ((test_name == "reset") && (resets_done == 0)) begin
       error("reset test saw no reset");

@@ -84,6 +84,7 @@ module tb_fy_regs;
   mrw_table_t                     table_mrw;
   ctrl_status_t                   status = '0;
   ctrl_event_t                    event_pulse = '0;
+  logic                           status_busy;
 
   // PORT CLOCKS AND COUNTERS
   // Each port's counters stand in as a step count n, so a snapshot word can
@@ -181,6 +182,7 @@ module tb_fy_regs;
       .table_mrw_o   (table_mrw),
       .status_i      (status),
       .event_i       (event_pulse),
+      .status_busy_o (status_busy),
       .aclk_i        (aclk),
       .arst_ni       (arst_n),
       .port_stats_i  (port_stats),
@@ -761,6 +763,56 @@ module tb_fy_regs;
     check(!irq, "irq_o high with no enabled status bit");
   endtask
 
+  // STATUS AND EVENTS BEFORE A CLOCK STOP
+  // cclk is stopped in the first cycle with status_busy_o low, and pclk must
+  // then show the new status word and the event without any further cclk edge.
+  task automatic wait_status_delivered(input string what);
+    int unsigned waited = 0;
+    while (status_busy && waited < CopyTimeout) begin
+      @(posedge cclk);
+      waited++;
+    end
+    check(!status_busy, $sformatf("%s: status_busy_o still high", what));
+    cclk_run = 1'b0;
+  endtask
+
+  task automatic test_status_busy();
+    wait_status_delivered("settled status");
+    cclk_run = 1'b1;
+    for (int unsigned round = 0; round < 8; round++) begin
+      string what;
+      what = $sformatf("status round %0d", round);
+      @(posedge cclk);
+      #1;
+      status.cur_sp       = SP_W'($urandom_range(2));
+      status.self_refresh = ~status.self_refresh;
+      status.power_down   = 2'($urandom);
+      #1;
+      check(status_busy, $sformatf("%s: status_busy_o low after a status change", what));
+      wait_status_delivered(what);
+      pclk_wait(4);
+      apb_check(32'h004);
+      cclk_run = 1'b1;
+
+      what = $sformatf("event round %0d", round);
+      @(posedge cclk);
+      #1;
+      event_pulse = ctrl_event_t'(4'b1 << (round % 4));
+      #1;
+      check(status_busy, $sformatf("%s: status_busy_o low with an event", what));
+      @(posedge cclk);
+      #1;
+      event_pulse = '0;
+      wait_status_delivered(what);
+      pclk_wait(4);
+      model[32'h00C][3-(round%4)] = 1'b1;
+      apb_check(32'h00C);
+      apb_write(32'h00C, 32'hF);
+      apb_check(32'h00C);
+      cclk_run = 1'b1;
+    end
+  endtask
+
   task automatic test_wake_with_stopped_clock();
     cclk_run = 1'b0;
     apb_write(32'h02C, 32'h55);
@@ -1171,6 +1223,8 @@ module tb_fy_regs;
     test_tables();
     $display("%0t: test_interrupts", $time);
     test_interrupts();
+    $display("%0t: test_status_busy", $time);
+    test_status_busy();
     $display("%0t: test_rt_limit_and_totals", $time);
     test_rt_limit_and_totals();
     $display("%0t: test_snapshot_quiet", $time);
