@@ -106,6 +106,7 @@ module fy_lpddrc
   ctrl_event_t                                       ctrl_event;
   ctrl_status_t                                      status;
   logic                                              regs_wake;
+  logic                                              status_busy;
 
   // PORT WIRES
   logic         [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_valid;
@@ -114,6 +115,8 @@ module fy_lpddrc
   logic         [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] port_rob_wr_valid;
   logic         [   NUM_PORTS-1:0]                   port_active;
   logic         [   NUM_PORTS-1:0]                   port_idle;
+  logic         [   NUM_PORTS-1:0]                   port_reset_wake;
+  logic         [   NUM_PORTS-1:0]                   port_reset_busy;
 
   // CHANNEL WIRES
   logic         [NUM_CHANNELS-1:0]                   space_gen;
@@ -127,6 +130,7 @@ module fy_lpddrc
   logic         [NUM_CHANNELS-1:0]                   inflight;
   logic         [NUM_CHANNELS-1:0]                   banks_idle;
   logic         [NUM_CHANNELS-1:0]                   ref_settled;
+  logic         [NUM_CHANNELS-1:0]                   ref_due;
   logic         [NUM_CHANNELS-1:0]                   step_down;
   logic         [NUM_CHANNELS-1:0]                   err_at_floor;
   logic         [NUM_CHANNELS-1:0]                   rob_wr_valid;
@@ -213,7 +217,9 @@ module fy_lpddrc
         .req_o         (req[p]),
         .rob_wr_valid_i(port_rob_wr_valid[p]),
         .rob_wr_i      (rob_wr),
-        .idle_o        (port_idle[p])
+        .idle_o        (port_idle[p]),
+        .reset_wake_o  (port_reset_wake[p]),
+        .reset_busy_o  (port_reset_busy[p])
     );
   end
 
@@ -263,6 +269,11 @@ module fy_lpddrc
     logic                                      ref_all;
     logic                                      ref_done;
     logic                                      refab_done;
+    row_cmd_t                                  row_cmd;
+    logic         [  NUM_BANKS-1:0]            bank_open;
+    logic         [  NUM_BANKS-1:0][ROW_W-1:0] bank_row;
+
+    assign ref_due[c] = ref_pending;
 
     fy_mapq #(
         .DEPTH  (DEPTH),
@@ -289,7 +300,10 @@ module fy_lpddrc
         .wdb_rd_en_i  (wdb_rd_en),
         .wdb_rd_idx_i (wdb_rd_idx),
         .wdb_rd_data_o(wdb_rd_data),
-        .wdb_rd_strb_o(wdb_rd_strb)
+        .wdb_rd_strb_o(wdb_rd_strb),
+        .row_cmd_i    (row_cmd),
+        .bank_open_i  (bank_open),
+        .bank_row_i   (bank_row)
     );
 
     fy_sched #(
@@ -326,7 +340,10 @@ module fy_lpddrc
         .phy_cmd_o     (phy_cmd_o[c]),
         .phy_wr_valid_o(phy_wr_valid_o[c]),
         .phy_wr_data_o (phy_wr_data_o[c]),
-        .phy_wr_strb_o (phy_wr_strb_o[c])
+        .phy_wr_strb_o (phy_wr_strb_o[c]),
+        .row_cmd_o     (row_cmd),
+        .bank_open_o   (bank_open),
+        .bank_row_o    (bank_row)
     );
 
     fy_refresh u_refresh (
@@ -384,8 +401,21 @@ module fy_lpddrc
     logic level_ready;
     logic level_update;
     // verilator lint_on UNUSEDSIGNAL
+    logic rt_active;
 
-    assign rt_idle = port_idle[RT_PORT];
+    // The cclk-side idle flag can rise between requests while AXI reads are
+    // still open, so the watermark wait takes the aclk activity flag instead.
+    // That flag is low in the port reset as well.
+    fy_sync #(
+        .WIDTH(1)
+    ) u_rt_active_sync (
+        .clk_i (cclk_i),
+        .rst_ni(crst_n),
+        .d_i   (port_active[RT_PORT]),
+        .q_o   (rt_active)
+    );
+
+    assign rt_idle = !rt_active;
 
     // The level is sampled as a whole word, so no bit of a changing value is torn.
     fy_cdc_handshake #(
@@ -434,11 +464,13 @@ module fy_lpddrc
       .inflight_i          (inflight),
       .banks_idle_i        (banks_idle),
       .ports_idle_i        (&port_idle),
+      .port_reset_busy_i   (|port_reset_busy),
+      .status_busy_i       (status_busy),
       .ref_settle_o        (ref_settle),
       .ref_settled_i       (ref_settled),
+      .ref_due_i           (ref_due),
       .self_refresh_o      (self_refresh),
       .step_down_i         (step_down),
-      .err_at_floor_i      (err_at_floor),
       .rt_present_i        (RT_PORT < NUM_PORTS),
       .rt_idle_i           (rt_idle),
       .rt_level_i          (rt_level),
@@ -505,6 +537,7 @@ module fy_lpddrc
       .table_mrw_o   (table_mrw),
       .status_i      (status),
       .event_i       (ctrl_event),
+      .status_busy_o (status_busy),
       .aclk_i        (aclk_i),
       .arst_ni       (port_arst_n),
       .port_stats_i  (port_stats),
@@ -514,7 +547,8 @@ module fy_lpddrc
 
   // WAKE
   // Set while the cclk side is in reset, so the clock generator runs cclk
-  // long enough for the synchronized release to happen.
+  // long enough for the synchronized release to happen. A port whose reset
+  // handshake waits on its cclk half asks for the clock in the same way.
   logic reset_wake_q;
 
   always_ff @(posedge cclk_i or negedge crst_n) begin
@@ -525,7 +559,7 @@ module fy_lpddrc
     end
   end
 
-  assign wake_o = (|port_active) || regs_wake || reset_wake_q;
+  assign wake_o = (|port_active) || regs_wake || reset_wake_q || (|port_reset_wake);
 
   // ASSERTIONS
   `FY_ASSERT(
