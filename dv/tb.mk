@@ -67,7 +67,8 @@ $(foreach e,$(TB_ENTRIES),$(eval $(call tb_test_rule,$(word 1,$(subst :, ,$(e)))
 # The host-side classes run against a behavioural stand-in of the P4 top that
 # answers AXI from a flat memory and has no PHY side. Clean runs must pass.
 # Each fault run (a flipped read bit, a lost B, regions ignored on reads, no
-# RLAST) must fail on the check named next to it.
+# RLAST, one block mixing two overlapping writes) must fail on the check named
+# next to it, where a dot stands for a space.
 TB_SELFTEST_BIN := $(TB_DIR)/selftest/Vtb_top
 
 $(TB_SELFTEST_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) dv/unit/host/fy_mock_lpddrc_p4.sv
@@ -96,14 +97,15 @@ tb-selftest: $(TB_SELFTEST_BIN) $(TB_REFMODEL_BIN)
 	@$(TB_REFMODEL_BIN) > $(TB_DIR)/logs/refmodel.log 2>&1; \
 	grep -q '^PASS ref-model' $(TB_DIR)/logs/refmodel.log || { cat $(TB_DIR)/logs/refmodel.log; exit 1; }; \
 	grep '^PASS ref-model' $(TB_DIR)/logs/refmodel.log
-	@set -e; for t in smoke:1 random:1 random:2; do \
+	@set -e; for t in smoke:1 random:1 random:2 overlap:1; do \
 	  set -- $$(echo $$t | tr ':' ' '); \
 	  log=$(TB_DIR)/logs/selftest_$$1_$$2.log; \
 	  if $(TB_SELFTEST_BIN) +test=$$1 +seed=$$2 +txns=150 +stand_in > $$log 2>&1 && grep -q '^PASS' $$log; then \
 	    echo "selftest $$1 seed $$2: PASS"; \
 	  else grep -m3 -E 'FAIL|%Error|FY_ERROR' $$log; echo "selftest $$1 seed $$2: FAIL"; exit 1; fi; \
 	done
-	@set -e; for f in 1:smoke:data 2:smoke:watchdog 3:regions:region 4:smoke:RLAST; do \
+	@set -e; for f in 1:smoke:data 2:smoke:watchdog 3:regions:region 4:smoke:RLAST \
+	  5:overlap:whole.write; do \
 	  mode=$${f%%:*}; rest=$${f#*:}; test=$${rest%%:*}; expect=$${rest#*:}; \
 	  log=$(TB_DIR)/logs/selftest_fault_$$mode.log; \
 	  if $(TB_SELFTEST_BIN) +test=$$test +seed=1 +stand_in +mock_fault=$$mode > $$log 2>&1; then \

@@ -35,3 +35,30 @@ $(foreach e,$(TB_PERF_ENTRIES),$(eval $(call tb_perf_rule,$(word 1,$(subst :, ,$
 tb-perf: $(TB_PERF_TARGETS)
 
 TOP_TESTS += $(TB_PERF_TARGETS)
+
+# P3RT FIGURES
+# The same rule on the P3RT bench binary, run as top-p3rt-<name>.
+TB_PERF_P3RT_ENTRIES := rt-latency:1 rt-budget:1
+TB_PERF_P3RT_TARGETS := $(foreach e,$(TB_PERF_P3RT_ENTRIES),top-p3rt-$(word 1,$(subst :, ,$(e))))
+
+.PHONY: $(TB_PERF_P3RT_TARGETS)
+
+define tb_perf_p3rt_rule
+top-p3rt-$(1): $(TB_BIN_P3RT)
+	@mkdir -p $(TB_DIR)/logs
+	@log=$(TB_DIR)/logs/p3rt_$(1)_$(2).log; \
+	timeout $(TB_TIMEOUT) $(TB_BIN_P3RT) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
+	grep -E '^[0-9. ]+ns FIGURE' $$$$log | sed 's/^[0-9. ]*ns //'; \
+	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
+	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS' && ! grep -q '%Error' $$$$log; then \
+	  echo "$$$$line (p3rt)"; \
+	else \
+	  if grep -q '%Error' $$$$log; then echo "FAIL top-$(1) seed=$(2) (p3rt): $$$$(grep -m1 '%Error' $$$$log)"; \
+	  elif [ -n "$$$$line" ]; then echo "$$$$line (p3rt)"; \
+	  else echo "FAIL top-$(1) seed=$(2) (p3rt): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion' $$$$log)"; fi; \
+	  exit 1; \
+	fi
+endef
+$(foreach e,$(TB_PERF_P3RT_ENTRIES),$(eval $(call tb_perf_p3rt_rule,$(word 1,$(subst :, ,$(e))),$(word 2,$(subst :, ,$(e))))))
+
+TOP_TESTS += $(TB_PERF_P3RT_TARGETS)

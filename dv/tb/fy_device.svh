@@ -44,6 +44,7 @@ class fy_device;
   int unsigned n_init = 0;
   int unsigned n_rate_changes = 0;
   int unsigned n_clock_stops = 0;
+  int unsigned n_time_checks = 0;  // rules checked across a segment boundary
 
   // UTILIZATION
   longint unsigned n_col = 0;  // column commands since time zero
@@ -111,6 +112,21 @@ class fy_device;
   logic [SP_W-1:0] last_edge_sp;
   bit last_edge_sr = 1'b0;
 
+  // CLOCK SEGMENTS
+  // A rule whose first command lies before the current segment is checked in
+  // absolute time, against its value at the set point of that command, because
+  // its cycles were not all counted at one rate.
+  longint segment_start = 0;  // first cycle after a set-point change or a clock stop
+  realtime cmd_time[longint];  // edge time of every cycle with a command
+  logic [SP_W-1:0] cmd_sp[longint];
+
+  // REFRESH OWED
+  // Refreshes due since the REFab of initialization, in REFpb units and in
+  // absolute time outside self-refresh, less those issued. A REFab counts as
+  // a round of sixteen.
+  real refresh_owed = 0.0;
+  real refresh_owed_max = 0.0;
+
   // CYCLE CONTEXT
   timing_t tm;
   logic [SP_W-1:0] cur_sp;
@@ -176,6 +192,8 @@ class fy_device;
     last_sre = Never;
     last_srx = Never;
     srx_time = 0;
+    cmd_time.delete();
+    cmd_sp.delete();
   endfunction
 
   // PHY INIT
@@ -222,12 +240,107 @@ class fy_device;
   endfunction
 
   // A rule "A to B, t": B is issued t or more cycles after A, and 0 acts as 1.
-  function void need(string rule, longint since, logic [TIMER_W-1:0] t);
+  // The parameter is named when the rule name is not its own.
+  function void need(string rule, longint since, logic [TIMER_W-1:0] t, string param = "");
     longint gap = cycle - since;
     longint limit = (t == 0) ? 1 : longint'(t);
-    if (gap < limit) begin
+    if (since != Never && since < segment_start) begin
+      need_time(rule, since, (param == "") ? rule : param);
+    end else if (gap < limit) begin
       flag(rule, $sformatf("after %0d of %0d cycles", gap, limit));
     end
+  endfunction
+
+  // The same rule across a segment boundary, in ps with 1 ps of rounding slack.
+  function void need_time(string rule, longint since, string param);
+    int sp;
+    longint limit;
+    real need_ps;
+    real gap_ps;
+    if (!cmd_time.exists(since)) begin
+      flag("model_history", $sformatf("%s: no time kept for cycle %0d", rule, since));
+      return;
+    end
+    sp = int'(cmd_sp[since]);
+    limit = param_value(cfg.timing[sp], param);
+    need_ps = real'(limit) * cfg.period_ns[sp] * 1000.0;
+    gap_ps = $realtime - cmd_time[since];
+    n_time_checks++;
+    if (gap_ps < need_ps - 1.0) begin
+      flag(rule, $sformatf(
+           "after %0.3f of %0.3f ns (%0d cycles of SP%0d)",
+           gap_ps / 1000.0,
+           need_ps / 1000.0,
+           limit,
+           sp
+           ));
+    end
+  endfunction
+
+  static function longint param_value(timing_t x, string param);
+    longint v;
+    case (param)
+      "tRCD": v = longint'(x.t_rcd);
+      "tRP": v = longint'(x.t_rp);
+      "tRAS": v = longint'(x.t_ras);
+      "tRTP": v = longint'(x.t_rtp);
+      "tWR": v = longint'(x.t_wr);
+      "tRRD": v = longint'(x.t_rrd);
+      "tFAW": v = longint'(x.t_faw);
+      "tCCD_S": v = longint'(x.t_ccd_s);
+      "tCCD_L": v = longint'(x.t_ccd_l);
+      "tWTR": v = longint'(x.t_wtr);
+      "tRTW": v = longint'(x.t_rtw);
+      "tRFCpb": v = longint'(x.t_rfcpb);
+      "tRFCab": v = longint'(x.t_rfcab);
+      "tpbR2pbR": v = longint'(x.t_pbr2pbr);
+      "tMRW": v = longint'(x.t_mrw);
+      "tMRD": v = longint'(x.t_mrd);
+      "tXP": v = longint'(x.t_xp);
+      "tCKE": v = longint'(x.t_cke);
+      "tXSR": v = longint'(x.t_xsr);
+      "tSR": v = longint'(x.t_sr);
+      default: $fatal(1, "fy_device: no timing parameter %s", param);
+    endcase
+    return (v == 0) ? 1 : v;
+  endfunction
+
+  // History times are kept only for cycles a rule can still refer to.
+  function void prune_history();
+    longint oldest = cycle;
+    longint key;
+    int found;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      oldest = keep_from(oldest, act_at[b]);
+      oldest = keep_from(oldest, pre_at[b]);
+      oldest = keep_from(oldest, rd_at[b]);
+      oldest = keep_from(oldest, wr_at[b]);
+      oldest = keep_from(oldest, refpb_at[b]);
+    end
+    for (int g = 0; g < NumBg; g++) oldest = keep_from(oldest, col_at_bg[g]);
+    foreach (faw_window[i]) oldest = keep_from(oldest, faw_window[i]);
+    oldest = keep_from(oldest, last_act);
+    oldest = keep_from(oldest, last_rd);
+    oldest = keep_from(oldest, last_wr);
+    oldest = keep_from(oldest, last_pre);
+    oldest = keep_from(oldest, last_preab);
+    oldest = keep_from(oldest, last_refpb);
+    oldest = keep_from(oldest, last_refab);
+    oldest = keep_from(oldest, last_mrw);
+    oldest = keep_from(oldest, last_pde);
+    oldest = keep_from(oldest, last_pdx);
+    oldest = keep_from(oldest, last_sre);
+    oldest = keep_from(oldest, last_srx);
+    found  = cmd_time.first(key);
+    while (found != 0 && key < oldest) begin
+      cmd_time.delete(key);
+      cmd_sp.delete(key);
+      found = cmd_time.first(key);
+    end
+  endfunction
+
+  static function longint keep_from(longint oldest, longint at);
+    return (at != Never && at < oldest) ? at : oldest;
   endfunction
 
   // STORAGE
@@ -301,6 +414,13 @@ class fy_device;
     cycles_at_sp[cur_sp]++;
     cmd_text = "-";
 
+    // A gap of more than one and a half periods is a stopped or gated cclk.
+    if (edge_seen && (cur_sp != last_edge_sp ||
+        $realtime - last_edge_time > 1.5 * cfg.period_ns[last_edge_sp] * 1000.0)) begin
+      segment_start = cycle;
+    end
+    if (cycle % 1024 == 0) prune_history();
+
     account_refresh();
     take_write_data();
 
@@ -325,6 +445,8 @@ class fy_device;
     realtime now = $realtime;
     if (refresh_armed && edge_seen && !last_edge_sr) begin
       real share = (now - last_edge_time) / cfg.refresh_limit_ps(int'(last_edge_sp));
+      refresh_owed += share * cfg.refresh_limit_trefipb;
+      if (refresh_owed > refresh_owed_max) refresh_owed_max = refresh_owed;
       for (int b = 0; b < NUM_BANKS; b++) begin
         refresh_used[b] += share;
         if (refresh_used[b] > 1.0 + 1.0e-9 && !refresh_late[b]) begin
@@ -504,9 +626,9 @@ class fy_device;
         if (cfg.extra_rules) begin
           for (int i = 0; i < NUM_BANKS; i++) begin
             if (bank_open[i]) begin
-              need("tRAS_preab", act_at[i], tm.t_ras);
-              need("tRTP_preab", rd_at[i], tm.t_rtp);
-              need("tWR_preab", wr_at[i], tm.t_wr);
+              need("tRAS_preab", act_at[i], tm.t_ras, "tRAS");
+              need("tRTP_preab", rd_at[i], tm.t_rtp, "tRTP");
+              need("tWR_preab", wr_at[i], tm.t_wr, "tWR");
             end
           end
         end
@@ -524,6 +646,7 @@ class fy_device;
         if (bank_open[b]) flag("bank_open", "REFpb to an open bank");
         refresh_used[b] = 0.0;
         refresh_late[b] = 1'b0;
+        refresh_owed -= 1.0;
         n_refpb++;
         n_ref++;
       end
@@ -531,8 +654,8 @@ class fy_device;
       CMD_REFAB: begin
         need("tRP", last_preab, tm.t_rp);
         if (cfg.extra_rules) begin
-          need("tRP_refab", last_pre, tm.t_rp);
-          need("tRFCpb_refab", last_refpb, tm.t_rfcpb);
+          need("tRP_refab", last_pre, tm.t_rp, "tRP");
+          need("tRFCpb_refab", last_refpb, tm.t_rfcpb, "tRFCpb");
         end
         for (int i = 0; i < NUM_BANKS; i++) begin
           if (bank_open[i]) begin
@@ -540,6 +663,7 @@ class fy_device;
             break;
           end
         end
+        refresh_owed  = refresh_armed ? refresh_owed - 16.0 : 0.0;
         refresh_armed = 1'b1;
         for (int i = 0; i < NUM_BANKS; i++) begin
           refresh_used[i] = 0.0;
@@ -611,6 +735,8 @@ class fy_device;
   // not time against each other.
   function void note(phy_cmd_t c);
     int b = int'(bank_index(c.bg, c.bank));
+    cmd_time[cycle] = $realtime;
+    cmd_sp[cycle]   = cur_sp;
     case (c.cmd)
       CMD_ACT: begin
         act_at[b] = cycle;
@@ -650,6 +776,16 @@ class fy_device;
     endcase
   endfunction
 
+  // Bank the fixed refresh order visits next: the one after the last REFpb.
+  function int next_refresh_bank();
+    int last;
+    last = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (refpb_at[b] != Never && (last < 0 || refpb_at[b] > refpb_at[last])) last = b;
+    end
+    return (last + 1) % NUM_BANKS;
+  endfunction
+
   // READ RETURN
   function void push_read(dram_addr_t addr);
     read_burst_t burst;
@@ -670,6 +806,8 @@ class fy_device;
              n_act, n_rd, n_wr, n_pre, n_preab, n_refpb, n_refab, n_mrw);
     $display("%s: PDE %0d PDX %0d SRE %0d SRX %0d INIT %0d rate changes %0d clock stops %0d", name,
              n_pde, n_pdx, n_sre, n_srx, n_init, n_rate_changes, n_clock_stops);
+    $display("%s: %0d rules checked in absolute time across a set-point change or clock stop",
+             name, n_time_checks);
     for (int sp = 0; sp < NUM_SP; sp++) begin
       if (cycles_at_sp[sp] != 0) begin
         $display("%s: SP%0d %0d cycles, %0d column commands, utilization %0.3f", name, sp,

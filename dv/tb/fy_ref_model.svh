@@ -28,9 +28,21 @@ typedef enum int {
 class fy_ref_model;
   // MEMORY IMAGE
   fy_wr_rec blocks[logic [BURST_ADDR_W-1:0]][$];
+  fy_wr_rec before_reset[logic [BURST_ADDR_W-1:0]][$];  // image at the last controller reset
   int unsigned prune_length = 8;
   longint unsigned bytes_read;  // bytes compared by check_read
   longint unsigned bytes_defined;  // of which had a value the read had to match
+
+  // WHOLE-REQUEST SEARCH
+  int unsigned order_step_limit = 50000;  // search steps per beat
+  int unsigned order_steps;
+  longint unsigned order_checks;  // beats with a write record the search explained
+  longint unsigned order_mixed;  // of which needed two or more writes
+  longint unsigned order_free;  // beats that met two unordered writes sharing a byte
+  fy_wr_rec order_recs[$];
+  bit order_must[$];  // B before the AR and not optional
+  logic [AXI_DATA_W-1:0] order_seen;
+  bit order_dead[logic [127:0]];  // states already refuted
 
   // REGIONS
   // Every register write makes a new version. A version may still be used
@@ -47,6 +59,9 @@ class fy_ref_model;
   function new();
     bytes_read = 0;
     bytes_defined = 0;
+    order_checks = 0;
+    order_mixed = 0;
+    order_free = 0;
     for (int port = 0; port < MAX_PORTS; port++) reset_regions(port, 0);
   endfunction
 
@@ -215,12 +230,220 @@ class fy_ref_model;
         return $sformatf("byte %0d is %02h, allowed%s", b, seen, allowed);
       end
     end
-    return "";
+    return check_whole(block, t_ar, t_r, data);
   endfunction
 
-  // Controller reset: DRAM is initialized again.
+  // WHOLE REQUESTS
+  // Every byte may be allowed on its own while the block as a whole mixes two
+  // writes. The block must be the result of some writes, each applied whole,
+  // in an order the ordering rules allow. The search takes the write applied
+  // last off the seen data, then the one before it, until every byte is
+  // explained or left with data older than every record.
+  function string check_whole(logic [BURST_ADDR_W-1:0] block, time t_ar, time t_r,
+                              logic [AXI_DATA_W-1:0] data);
+    fy_wr_rec rec;
+    logic [63:0] all_recs;
+    int unsigned explained_by;
+    order_recs.delete();
+    order_must.delete();
+    order_dead.delete();
+    foreach (blocks[block][k]) begin
+      rec = blocks[block][k];
+      if (rec.b_done && rec.t_b < t_ar) begin
+        order_recs.push_back(rec);
+        order_must.push_back(!rec.optional);
+      end else if (rec.t_aw < t_r) begin
+        order_recs.push_back(rec);
+        order_must.push_back(1'b0);
+      end
+    end
+    if (order_recs.size() == 0) return "";
+    if (order_recs.size() > 64) begin
+      return $sformatf("whole-request check undecided, %0d writes to the block", order_recs.size());
+    end
+    all_recs = '0;
+    foreach (order_recs[k]) all_recs[k] = 1'b1;
+    if (has_free_pair()) order_free++;
+    order_seen   = data;
+    order_steps  = 0;
+    explained_by = 0;
+    if (peel(all_recs, '0, '1, explained_by)) begin
+      order_checks++;
+      if (explained_by > 1) order_mixed++;
+      return "";
+    end
+    if (order_steps > order_step_limit) begin
+      return $sformatf("whole-request check undecided after %0d steps", order_steps);
+    end
+    if ($test$plusargs("order_debug")) begin
+      $display("order_debug AR %0t R %0t seen %h", t_ar, t_r, data);
+      foreach (order_recs[k]) begin
+        $display("order_debug p%0d seq %0h aw %0t b %0t done %0b opt %0b must %0b strb %h data %h",
+                 order_recs[k].port, order_recs[k].seq, order_recs[k].t_aw, order_recs[k].t_b,
+                 order_recs[k].b_done, order_recs[k].optional, order_must[k], order_recs[k].strb,
+                 order_recs[k].data);
+      end
+    end
+    return $sformatf(
+        "no order of whole write requests gives this block (%0d candidates:%s)",
+        order_recs.size(),
+        describe_candidates()
+    );
+  endfunction
+
+  // One search step. remaining holds writes not yet placed, applied those
+  // placed after them, and open the bytes no placed write explains.
+  function bit peel(logic [63:0] remaining, logic [63:0] applied, logic [AXI_STRB_W-1:0] open,
+                    inout int unsigned explained_by);
+    logic [63:0] next;
+    logic [AXI_STRB_W-1:0] bytes;
+    logic [127:0] state;
+    bit possible;
+    bit settled;
+    if (open == '0) return 1'b1;
+
+    // A write whose bytes are all explained, with no remaining write ordered
+    // after it, is placed now. It is left out where allowed, because a write
+    // left out constrains the search less than one applied.
+    do begin
+      settled = 1'b0;
+      for (int k = 0; k < order_recs.size(); k++) begin
+        if (!remaining[k] || (order_recs[k].strb & open) != '0 || any_after(remaining, k)) continue;
+        remaining[k] = 1'b0;
+        if (!droppable(k, applied)) applied[k] = 1'b1;
+        settled = 1'b1;
+      end
+    end while (settled);
+
+    state = {remaining, applied};
+    if (order_dead.exists(state)) return 1'b0;
+    order_steps++;
+    if (order_steps > order_step_limit) return 1'b0;
+
+    // Write k placed last of those remaining, so every write ordered after it
+    // is left out. A write with all bytes explained shows nothing and is
+    // itself left out where allowed.
+    for (int k = 0; k < order_recs.size(); k++) begin
+      if (!remaining[k]) continue;
+      bytes = order_recs[k].strb & open;
+      if (bytes != '0 && !same_bytes(order_recs[k].data, order_seen, bytes)) continue;
+      possible = 1'b1;
+      for (int j = 0; j < order_recs.size() && possible; j++) begin
+        if (j != k && remaining[j] && order_recs[j].after(
+                order_recs[k]
+            ) && !droppable(
+                j, applied
+            )) begin
+          possible = 1'b0;
+        end
+      end
+      if (!possible) continue;
+      next = applied;
+      if (bytes != '0 || !droppable(k, applied)) next[k] = 1'b1;
+      if (peel(drop_after(remaining, k), next, open & ~order_recs[k].strb, explained_by)) begin
+        if (bytes != '0) explained_by++;
+        return 1'b1;
+      end
+    end
+
+    // Open bytes keep older data, so every remaining write on them was not applied
+    possible = 1'b1;
+    for (int k = 0; k < order_recs.size() && possible; k++) begin
+      if (remaining[k] && (order_recs[k].strb & open) != '0 && !droppable(k, applied)) begin
+        possible = 1'b0;
+      end
+    end
+    if (possible) return 1'b1;
+    order_dead[state] = 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit any_after(logic [63:0] remaining, int k);
+    for (int j = 0; j < order_recs.size(); j++) begin
+      if (j != k && remaining[j] && order_recs[j].after(order_recs[k])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit has_free_pair();
+    for (int k = 0; k < order_recs.size(); k++) begin
+      for (int j = k + 1; j < order_recs.size(); j++) begin
+        if ((order_recs[k].strb & order_recs[j].strb) != '0 && !order_recs[k].after(
+                order_recs[j]
+            ) && !order_recs[j].after(
+                order_recs[k]
+            )) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A write may be left out when its B did not have to precede the read and
+  // no write placed later depends on it. A cut write depends on nothing.
+  function bit droppable(int k, logic [63:0] applied);
+    if (order_must[k]) return 1'b0;
+    if (order_recs[k].optional) return 1'b1;
+    for (int j = 0; j < order_recs.size(); j++) begin
+      if (applied[j] && order_recs[j].after(order_recs[k])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function logic [63:0] drop_after(logic [63:0] remaining, int k);
+    logic [63:0] next;
+    next = remaining;
+    next[k] = 1'b0;
+    for (int j = 0; j < order_recs.size(); j++) begin
+      if (next[j] && order_recs[j].after(order_recs[k])) next[j] = 1'b0;
+    end
+    return next;
+  endfunction
+
+  static function bit same_bytes(logic [AXI_DATA_W-1:0] a, logic [AXI_DATA_W-1:0] b,
+                                 logic [AXI_STRB_W-1:0] bytes);
+    for (int n = 0; n < AXI_STRB_W; n++) begin
+      if (bytes[n] && a[n*8+:8] !== b[n*8+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function string describe_candidates();
+    string text;
+    text = "";
+    foreach (order_recs[k]) begin
+      text = {
+        text,
+        $sformatf(
+            " p%0d seq %0h strb %08h", order_recs[k].port, order_recs[k].seq, order_recs[k].strb
+        )
+      };
+      if (!order_must[k]) text = {text, " (may be absent)"};
+    end
+    return text;
+  endfunction
+
+  // Controller reset: DRAM is initialized again. The image is kept for the
+  // reads the port may still answer OKAY after the fall.
   function void clear_memory();
+    before_reset = blocks;
     blocks.delete();
+  endfunction
+
+  function string check_read_before_reset(logic [BURST_ADDR_W-1:0] block, time t_ar, time t_r,
+                                          logic [AXI_DATA_W-1:0] data);
+    fy_wr_rec current[$];
+    bit had_current;
+    string result;
+    had_current = blocks.exists(block);
+    if (had_current) current = blocks[block];
+    if (before_reset.exists(block)) blocks[block] = before_reset[block];
+    else blocks.delete(block);
+    result = check_read(block, t_ar, t_r, data);
+    if (had_current) blocks[block] = current;
+    else blocks.delete(block);
+    return result;
   endfunction
 
   // SHARE ACCOUNTING
@@ -233,5 +456,14 @@ class fy_ref_model;
 
   function longint unsigned window_bytes(int port, longint unsigned window);
     return share_bytes[port].exists(window) ? share_bytes[port][window] : 0;
+  endfunction
+
+  // Fraction of the bytes of one window that port moved, over every port
+  // counted, the real-time port of P3RT included.
+  function real window_share(int port, longint unsigned window);
+    longint unsigned total;
+    total = 0;
+    for (int other = 0; other < MAX_PORTS; other++) total += window_bytes(other, window);
+    return (total == 0) ? 0.0 : real'(window_bytes(port, window)) / real'(total);
   endfunction
 endclass

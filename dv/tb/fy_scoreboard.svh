@@ -17,12 +17,33 @@ class fy_scoreboard;
   int unsigned phy_slverr_allowed;
   int unsigned phy_slverr_seen;
 
+  // CONTROLLER RESET WINDOW
+  // An address accepted after cresetn_i fell, and every response first shown
+  // after the second aclk edge of its port from the fall, must be SLVERR.
+  time ctrl_fall;
+  bit ctrl_in_init;
+  int unsigned fall_index;
+  int unsigned edges_after_fall[MAX_PORTS];
+  time okay_limit[MAX_PORTS][int unsigned];  // second aclk edge after each fall
+  int unsigned hit_fall[longint unsigned];  // by serial, the first fall that hit it
+  bit late_accept[longint unsigned];  // by serial, address taken after the fall
+
+  // First edge at which the B (0) or R (1) shown at the last two edges was
+  // valid, written by the env at every falling aclk edge.
+  time shown_at[MAX_PORTS][2][2];
+  time shown_first[MAX_PORTS][2][2];
+  bit shown_valid[MAX_PORTS][2][2];
+
   // COUNTS
   longint unsigned n_r_beats;
   longint unsigned n_b;
   longint unsigned n_r_slverr;
   longint unsigned n_b_slverr;
   longint unsigned n_data_checked;
+  longint unsigned n_reset_okay;  // OKAY answers to transactions hit by a controller reset
+  longint unsigned n_reset_slverr;
+  longint unsigned n_reset_data_checked;
+  longint unsigned n_late_accepts;
   time last_progress;
 
   function new(fy_ref_model model);
@@ -39,7 +60,19 @@ class fy_scoreboard;
     n_r_slverr = 0;
     n_b_slverr = 0;
     n_data_checked = 0;
+    n_reset_okay = 0;
+    n_reset_slverr = 0;
+    n_reset_data_checked = 0;
+    n_late_accepts = 0;
     last_progress = 0;
+    ctrl_fall = 0;
+    ctrl_in_init = 0;
+    fall_index = 0;
+    foreach (shown_valid[p, k, slot]) begin
+      shown_at[p][k][slot] = 0;
+      shown_first[p][k][slot] = 0;
+      shown_valid[p][k][slot] = 0;
+    end
   endfunction
 
   function void error(int port, string message);
@@ -98,6 +131,7 @@ class fy_scoreboard;
     end
     writes_out[port]++;
     writes[port].push_back(txn);
+    note_late_accept(txn, now);
     for (int beat = 0; beat < txn.w_sent; beat++) add_beat_record(txn, beat, 0);
     last_progress = now;
   endfunction
@@ -132,6 +166,7 @@ class fy_scoreboard;
             "B before the last W beat (%0d of %0d): %s", txn.w_sent, txn.beats(), txn.describe()));
     end
     if (resp == RESP_SLVERR) n_b_slverr++;
+    if (txn.ctrl_reset_hit) check_reset_answer(port, txn, 0, resp, now);
 
     // Region outcome of every beat
     any_fail   = 0;
@@ -172,6 +207,7 @@ class fy_scoreboard;
       records.delete(txn.serial);
       record_blocks.delete(txn.serial);
     end
+    forget_reset(txn);
   endfunction
 
   // READ PATH
@@ -185,6 +221,7 @@ class fy_scoreboard;
     end
     reads_out[port]++;
     reads[port][int'(txn.id)].push_back(txn);
+    note_late_accept(txn, now);
     last_progress = now;
   endfunction
 
@@ -215,6 +252,7 @@ class fy_scoreboard;
             "RLAST=%0b on beat %0d of %0d: %s", last, beat, txn.beats(), txn.describe()));
     end
     result = model.region_check(port, addr, 0, txn.t_addr, now);
+    if (txn.ctrl_reset_hit) check_reset_answer(port, txn, 1, resp, now);
     if (resp == RESP_SLVERR) begin
       n_r_slverr++;
       if (data !== '0)
@@ -227,7 +265,19 @@ class fy_scoreboard;
       if (result == REGION_FAIL) begin
         error(port, $sformatf("OKAY on beat %0d that fails its region: %s", beat, txn.describe()));
       end else begin
-        mismatch = model.check_read(addr[AXI_ADDR_W-1:BURST_OFFSET_W], txn.t_addr, now, data);
+        if (!txn.ctrl_reset_hit) begin
+          mismatch = model.check_read(addr[AXI_ADDR_W-1:BURST_OFFSET_W], txn.t_addr, now, data);
+        end else if (hit_fall.exists(txn.serial) && hit_fall[txn.serial] == fall_index &&
+                     !late_accept.exists(txn.serial)) begin
+          mismatch = model.check_read_before_reset(addr[AXI_ADDR_W-1:BURST_OFFSET_W], txn.t_addr,
+                                                   now, data);
+          n_reset_data_checked++;
+        end else begin
+          mismatch = "";
+          if (!late_accept.exists(txn.serial)) error(port, $sformatf(
+                "R beat %0d OKAY not compared, read older than the last controller reset: %s",
+                beat, txn.describe()));
+        end
         n_data_checked++;
         if (mismatch != "") begin
           error(port, $sformatf(
@@ -250,6 +300,7 @@ class fy_scoreboard;
       reads_out[port]--;
       txn.t_done = now;
       txn.done   = 1;
+      forget_reset(txn);
       return 1;
     end
     return 0;
@@ -296,11 +347,101 @@ class fy_scoreboard;
 
   // Controller reset: outstanding work may end in SLVERR and DRAM is lost.
   function void ctrl_reset(time now);
+    fall_index++;
+    ctrl_fall = now;
+    ctrl_in_init = 1;
+    foreach (edges_after_fall[port]) edges_after_fall[port] = 0;
     for (int port = 0; port < MAX_PORTS; port++) begin
-      foreach (writes[port][k]) writes[port][k].ctrl_reset_hit = 1;
-      foreach (reads[port][id]) foreach (reads[port][id][k]) reads[port][id][k].ctrl_reset_hit = 1;
+      foreach (writes[port][k]) mark_reset_hit(writes[port][k]);
+      foreach (reads[port][id]) foreach (reads[port][id][k]) mark_reset_hit(reads[port][id][k]);
     end
     model.clear_memory();
+  endfunction
+
+  function void mark_reset_hit(fy_axi_txn txn);
+    if (!txn.ctrl_reset_hit) hit_fall[txn.serial] = fall_index;
+    txn.ctrl_reset_hit = 1;
+  endfunction
+
+  function void forget_reset(fy_axi_txn txn);
+    hit_fall.delete(txn.serial);
+    late_accept.delete(txn.serial);
+  endfunction
+
+  // Must run before the beats of txn are recorded, because a write whose
+  // address was taken after the fall is never performed. A handshake at the
+  // last edge before the fall reaches the scoreboard only at the falling edge
+  // after it, so it is marked here as outstanding at the reset.
+  function void note_late_accept(fy_axi_txn txn, time now);
+    if (!ctrl_in_init) return;
+    mark_reset_hit(txn);
+    if (now <= ctrl_fall) return;
+    late_accept[txn.serial] = 1;
+    n_late_accepts++;
+  endfunction
+
+  // One aclk edge of port after the fall of cresetn_i, at edge_time.
+  function void count_edge(int port, time edge_time);
+    if (!ctrl_in_init || edge_time <= ctrl_fall || edges_after_fall[port] >= 2) return;
+    edges_after_fall[port]++;
+    if (edges_after_fall[port] == 2) okay_limit[port][fall_index] = edge_time;
+  endfunction
+
+  // The env calls this at every falling aclk edge with the B (kind 0) or R
+  // (kind 1) VALID of the cycle that began at edge_time.
+  function void note_shown(int port, int kind, time edge_time, bit valid, bit fired);
+    shown_at[port][kind][1] = shown_at[port][kind][0];
+    shown_first[port][kind][1] = shown_first[port][kind][0];
+    shown_valid[port][kind][1] = shown_valid[port][kind][0];
+    shown_at[port][kind][0] = edge_time;
+    if (valid && (!shown_valid[port][kind][1] || fired)) shown_first[port][kind][0] = edge_time;
+    shown_valid[port][kind][0] = valid;
+  endfunction
+
+  // The agent and the env both run at the falling edge, so the entry for the
+  // cycle before the handshake at now is either the newest or the one before.
+  function bit first_shown(int port, int kind, time now, output time first);
+    int slot;
+    slot  = (shown_at[port][kind][0] == now) ? 1 : 0;
+    first = shown_first[port][kind][slot];
+    return shown_valid[port][kind][slot] && shown_at[port][kind][slot] < now;
+  endfunction
+
+  // A transaction hit by the controller reset may be answered OKAY only if
+  // the answer was first shown at or before the second aclk edge after the
+  // fall, and never if its address was taken after the fall.
+  function void check_reset_answer(int port, fy_axi_txn txn, int kind, logic [1:0] resp,
+                                   time now);
+    time first;
+    time limit;
+    int unsigned fall;
+    string name;
+    name = (kind == 0) ? "B" : $sformatf("R beat %0d", txn.r_seen - 1);
+    if (resp == RESP_SLVERR) begin
+      n_reset_slverr++;
+      return;
+    end
+    if (resp != RESP_OKAY) return;
+    if (late_accept.exists(txn.serial)) begin
+      error(port, $sformatf(
+            "%s OKAY for an address taken after cresetn_i fell: %s", name, txn.describe()));
+      return;
+    end
+    if (!first_shown(port, kind, now, first)) begin
+      error(port, $sformatf(
+            "%s handshake at %0t without a VALID seen in the cycle before: %s",
+            name, now, txn.describe()));
+      return;
+    end
+    fall  = hit_fall.exists(txn.serial) ? hit_fall[txn.serial] : fall_index;
+    limit = okay_limit[port].exists(fall) ? okay_limit[port][fall] : now;
+    if (first > limit) begin
+      error(port, $sformatf(
+            "%s OKAY first shown at %0t, after the second aclk edge (%0t) from cresetn_i falling: %s",
+            name, first, limit, txn.describe()));
+      return;
+    end
+    n_reset_okay++;
   endfunction
 
   // END OF TEST

@@ -54,6 +54,7 @@ class fy_tb_env;
 
   fy_axi_txn last_txn;  // last burst made by write_block
   bit read_only[MAX_PORTS];  // the real-time port of P3RT
+  logic [7:0] rt_level = '0;  // buffer level driven on rt_level_i
 
   function new(string test_name, int unsigned seed, int num_ports);
     this.test_name = test_name;
@@ -103,8 +104,8 @@ class fy_tb_env;
   endtask
 
   // A port must not accept AW or AR while the controller is in reset or not
-  // yet initialized. The end of initialization is the REFab it issues on
-  // both channels.
+  // yet initialized, except at the first two aclk edges after cresetn_i
+  // falls. The end of initialization is the REFab it issues on both channels.
   task init_monitor();
     fork
       forever begin
@@ -119,7 +120,10 @@ class fy_tb_env;
           forever begin
             @(negedge phy_vif[c].clk);
             if (rst_vif.cresetn === 1'b1 && phy_vif[c].cmd[0].cmd == CMD_REFAB) refab_seen[c]++;
-            if (ctrl_in_init && refab_seen[0] > 0 && refab_seen[1] > 0) ctrl_in_init = 0;
+            if (ctrl_in_init && refab_seen[0] > 0 && refab_seen[1] > 0) begin
+              ctrl_in_init = 0;
+              sb.ctrl_in_init = 0;
+            end
           end
         join_none
       end
@@ -128,16 +132,31 @@ class fy_tb_env;
         fork
           forever begin
             @(negedge axi_vif[p].aclk);
+            sb.count_edge(p, axi_vif[p].edge_time_q);
             if (check_init_ready && ctrl_in_init && axi_vif[p].edge_time_q > ctrl_reset_start &&
-                (axi_vif[p].aw_fire || axi_vif[p].ar_fire)) begin
-              fy_tb_log::error($sformatf("p%0d", p),
-                               "address accepted before the controller finished initialization");
+                (axi_vif[p].aw_fire || axi_vif[p].ar_fire) &&
+                !(ctrl_reset_start > 0 && sb.edges_after_fall[p] <= 2 &&
+                  axi_vif[p].edge_time_q <= edge_limit(p))) begin
+              fy_tb_log::error($sformatf("p%0d", p), $sformatf(
+                               "address accepted at %0t, after the second aclk edge from cresetn_i falling and before the controller finished initialization",
+                               axi_vif[p].edge_time_q));
             end
+            sb.note_shown(p, 0, axi_vif[p].edge_time_q, axi_vif[p].bvalid === 1'b1,
+                          axi_vif[p].b_fire === 1'b1);
+            sb.note_shown(p, 1, axi_vif[p].edge_time_q, axi_vif[p].rvalid === 1'b1,
+                          axi_vif[p].r_fire === 1'b1);
           end
         join_none
       end
     join_none
   endtask
+
+  // Second aclk edge of port after the last fall of cresetn_i, or the
+  // current time while that edge has not come yet.
+  function time edge_limit(int port);
+    if (sb.okay_limit[port].exists(sb.fall_index)) return sb.okay_limit[port][sb.fall_index];
+    return $time;
+  endfunction
 
   function int queued();
     int total;

@@ -180,7 +180,6 @@ module tb_top;
   assign axi_if3.rdata = '0;
   assign axi_if3.rresp = '0;
   assign axi_if3.rlast = 1'b0;
-  assign rt_level = '0;
 
   fy_lpddrc_p3rt u_dut (
       .cclk_i        (clk_if.cclk),
@@ -352,6 +351,13 @@ module tb_top;
     env = new({"top-", test_name}, seed, NumPorts);
 `ifdef FY_P3RT
     env.read_only[2] = 1'b1;
+    // Buffer level of the real-time master, in its own clock
+    fork
+      forever begin
+        @(posedge aclk[2]);
+        rt_level <= env.rt_level;
+      end
+    join_none
 `endif
     env.axi_vif[0] = axi_if0;
     env.axi_vif[1] = axi_if1;

@@ -672,6 +672,52 @@ class fy_dev_unit_test;
     fast.dev.controller_reset();
   endtask
 
+  // RULES ACROSS A SET-POINT CHANGE
+  task cross_set_point_cases();
+    timing_t     saved;
+    longint      cycles;
+    bit          reached;
+    int unsigned checks;
+
+    // SRX at SP0 comes fewer than tRFCab cycles of SP0 after the REFab, but
+    // its tRFCab of SP2 has passed long before. SRX is driven directly because
+    // the driver's own earliest issue counts raw cycles.
+    d.init(2);
+    checks = d.dev.n_time_checks;
+    begin_case("tRFCab from SP2 to an SRX at SP0, in time");
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, cfg.fsp_mr_addr, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_SRE));
+    d.phy_request(PHY_REQ_FREQ, 0);
+    d.one(CMD_SRX);
+    cycles = d.h_srx - d.h_refab;
+    d.gap(d.t(0, "tXSR"));
+    d.act(A);
+    end_case();
+    reached = cycles < d.t(0, "tRFCab") && d.dev.n_time_checks > checks;
+    result($sformatf("REFab to SRX in fewer than tRFCab cycles of SP0 (%0d)", cycles), reached);
+
+    // A longer tRFCab at SP0 outlasts the switch, so SRX at SP2 is early in
+    // absolute time while more than tRFCab cycles of SP2 follow the REFab.
+    saved = cfg.timing[0];
+    cfg.timing[0].t_rfcab = 160;
+    d.init(0);
+    checks = d.dev.n_time_checks;
+    begin_case("tRFCab from SP0 to an SRX at SP2, early");
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, cfg.fsp_mr_addr, 2));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFAB));
+    d.one(CMD_SRE);
+    d.expect_here("tRFCab");
+    d.phy_request(PHY_REQ_FREQ, 2);
+    d.one(CMD_SRX);
+    d.expect_here("tRFCab");
+    cycles = d.h_srx - d.h_refab;
+    end_case();
+    cfg.timing[0] = saved;
+    reached = cycles >= d.t(2, "tRFCab") && d.dev.n_time_checks > checks;
+    result($sformatf("REFab to SRX in tRFCab cycles of SP2 or more (%0d)", cycles), reached);
+  endtask
+
   // REFRESH DEADLINE
   task refresh_cases();
     longint limit = longint'(33 * t("tREFIpb"));
@@ -993,6 +1039,7 @@ class fy_dev_unit_test;
     timing_cases();
     state_cases();
     set_point_cases();
+    cross_set_point_cases();
     refresh_cases();
     phy_cases();
   endtask

@@ -86,7 +86,7 @@ module fy_lpddrc_p4
   logic [31:0] regs[1024];
   // FAULTS FOR THE SELF-TEST
   // 1 flips a bit of the fifth read beat, 2 drops the third B, 3 ignores
-  // regions on reads, 4 never sets RLAST.
+  // regions on reads, 4 never sets RLAST, 5 mixes two writes in one block.
   int unsigned fault_mode;
   int unsigned read_beats;
   int unsigned b_count;
@@ -136,6 +136,17 @@ module fy_lpddrc_p4
   // MEMORY
   logic [AXI_DATA_W-1:0] memory[logic [BURST_ADDR_W-1:0]];
 
+  // LAST WRITE PER BLOCK
+  // Fault 5 tears a write beat only when the last write to its block came
+  // from another port and its B has not been taken, so the two writes overlap
+  // in time and each byte on its own is still an allowed value.
+  longint unsigned burst_serial = 0;
+  int last_port[logic [BURST_ADDR_W-1:0]];
+  logic [AXI_STRB_W-1:0] last_strb[logic [BURST_ADDR_W-1:0]];
+  logic [AXI_DATA_W-1:0] last_data[logic [BURST_ADDR_W-1:0]];
+  longint unsigned last_burst[logic [BURST_ADDR_W-1:0]];
+  bit b_open[longint unsigned];
+
   // PORTS
   for (genvar p = 0; p < 4; p++) begin : g_port
     typedef struct {
@@ -144,12 +155,14 @@ module fy_lpddrc_p4
       logic [AXI_LEN_W-1:0] len;
       logic [AXI_SIZE_W-1:0] size;
       logic [1:0] burst;
+      longint unsigned serial;
     } burst_t;
 
     burst_t aw_queue[$];
     burst_t ar_queue[$];
     logic [1:0] b_queue_resp[$];
     logic [AXI_ID_W-1:0] b_queue_id[$];
+    longint unsigned b_queue_serial[$];
     int w_beat;
     int r_beat;
     logic [1:0] w_resp;
@@ -176,6 +189,7 @@ module fy_lpddrc_p4
           ar_queue.delete();
           b_queue_resp.delete();
           b_queue_id.delete();
+          b_queue_serial.delete();
           w_beat = 0;
           r_beat = 0;
           s_awready_o[p] <= 1'b0;
@@ -189,19 +203,41 @@ module fy_lpddrc_p4
         // Handshakes of this edge
         if (s_awvalid_i[p] && s_awready_o[p]) begin
           aw_queue.push_back('{s_awid_i[p], s_awaddr_i[p], s_awlen_i[p], s_awsize_i[p],
-                             s_awburst_i[p]});
+                             s_awburst_i[p], burst_serial++});
         end
         if (s_wvalid_i[p] && s_wready_o[p]) begin
           logic [AXI_ADDR_W-1:0] addr;
           logic [AXI_STRB_W-1:0] strb;
           logic [AXI_DATA_W-1:0] value;
+          logic [AXI_STRB_W-1:0] shared;
+          int keep;
           addr = fy_tb_pkg::fy_beat_addr(aw_queue[0].addr, aw_queue[0].size, aw_queue[0].len,
                                          aw_queue[0].burst, w_beat);
           strb = s_wstrb_i[p] & fy_tb_pkg::fy_beat_lanes(addr, aw_queue[0].size);
           if (region_pass(p, addr, 1)) begin
+            shared = '0;
+            keep   = -1;
+            if (fault_mode == 5 && last_port.exists(
+                    addr[31:5]
+                ) && last_port[addr[31:5]] != p && b_open.exists(
+                    last_burst[addr[31:5]]
+                )) begin
+              shared = strb & last_strb[addr[31:5]];
+            end
+            if ($countones(shared) >= 2) begin
+              for (int k = AXI_STRB_W - 1; k >= 0; k--) if (shared[k]) keep = k;
+            end
+            // The kept byte comes from the other write itself, not from memory,
+            // so a second tear never shows a third write's byte.
             value = memory.exists(addr[31:5]) ? memory[addr[31:5]] : '0;
             for (int k = 0; k < 32; k++) if (strb[k]) value[k*8+:8] = s_wdata_i[p][k*8+:8];
+            if (keep >= 0) value[keep*8+:8] = last_data[addr[31:5]][keep*8+:8];
             memory[addr[31:5]] = value;
+            last_port[addr[31:5]] = p;
+            last_strb[addr[31:5]] = strb;
+            last_data[addr[31:5]] = s_wdata_i[p];
+            last_burst[addr[31:5]] = aw_queue[0].serial;
+            b_open[aw_queue[0].serial] = 1'b1;
           end else begin
             w_resp = 2'b10;
           end
@@ -211,6 +247,7 @@ module fy_lpddrc_p4
             if (!(fault_mode == 2 && b_count == 3)) begin
               b_queue_id.push_back(aw_queue[0].id);
               b_queue_resp.push_back(w_resp);
+              b_queue_serial.push_back(aw_queue[0].serial);
             end
             void'(aw_queue.pop_front());
             w_beat = 0;
@@ -220,10 +257,11 @@ module fy_lpddrc_p4
         if (s_bvalid_o[p] && s_bready_i[p]) begin
           void'(b_queue_id.pop_front());
           void'(b_queue_resp.pop_front());
+          b_open.delete(b_queue_serial.pop_front());
         end
         if (s_arvalid_i[p] && s_arready_o[p]) begin
           ar_queue.push_back('{s_arid_i[p], s_araddr_i[p], s_arlen_i[p], s_arsize_i[p],
-                             s_arburst_i[p]});
+                             s_arburst_i[p], 0});
         end
         if (s_rvalid_o[p] && s_rready_i[p]) begin
           r_beat++;

@@ -29,6 +29,14 @@ module tb_fy_ref_model;
     return rec;
   endfunction
 
+  // Bytes below split hold low, the others high.
+  function automatic logic [AXI_DATA_W-1:0] split_bytes(logic [7:0] low, logic [7:0] high,
+                                                        int split);
+    logic [AXI_DATA_W-1:0] value;
+    for (int b = 0; b < AXI_STRB_W; b++) value[b*8+:8] = (b < split) ? low : high;
+    return value;
+  endfunction
+
   task automatic expect_read(string name, time t_ar, time t_r, logic [AXI_DATA_W-1:0] data,
                              bit allowed);
     string result;
@@ -106,6 +114,67 @@ module tb_fy_ref_model;
       failures++;
       $display("FAIL prune: %0d records left, expected 3", model.blocks[block].size());
     end
+
+    // Whole requests: two ports overlapping in time, either order but each whole
+    block = 27'h00777;
+    rec   = add(0, 10, 500, 530, 8'h61);
+    rec   = add(1, 10, 510, 520, 8'h72);
+    expect_read("whole first", 540, 550, fill_byte(8'h61), 1);
+    expect_read("whole second", 540, 550, fill_byte(8'h72), 1);
+    expect_read("torn halves", 540, 550, split_bytes(8'h61, 8'h72, 16), 0);
+    expect_read("torn one byte", 540, 550, split_bytes(8'h72, 8'h61, 1), 0);
+    checks++;
+    if (model.order_checks == 0) begin
+      failures++;
+      $display("FAIL whole-request search never explained a read");
+    end
+
+    // Partial strobes: bytes 0 to 15 and 8 to 23 overlap on 8 to 15
+    rec = add(2, 10, 600, 630, 8'h83, {16'h0000, 16'hFFFF});
+    rec = add(3, 10, 610, 620, 8'h94, {8'h00, 16'hFFFF, 8'h00});
+    expect_read("strobes one order", 640, 650, {{8{8'h61}}, {8{8'h94}}, {8{8'h94}}, {8{8'h83}}}, 1);
+    expect_read("strobes other order", 640, 650, {{8{8'h72}}, {8{8'h94}}, {8{8'h83}}, {8{8'h83}}},
+                1);
+    expect_read("strobes torn in overlap", 640, 650, {
+                {8{8'h61}}, {8{8'h94}}, {4{8'h94}}, {4{8'h83}}, {8{8'h83}}}, 0);
+    expect_read("strobes torn underneath", 640, 650, {
+                {4{8'h61}}, {4{8'h72}}, {8{8'h94}}, {8{8'h94}}, {8{8'h83}}}, 0);
+
+    // A write still in flight during the read: all of it or none of it
+    rec = add(2, 11, 700, 0, 8'hA5, {16'hFFFF, 16'h0000});
+    expect_read("in flight absent", 690, 710, {{8{8'h61}}, {8{8'h94}}, {8{8'h94}}, {8{8'h83}}}, 1);
+    expect_read("in flight present", 690, 710, {{16{8'hA5}}, {8{8'h94}}, {8{8'h83}}}, 1);
+    expect_read("in flight half", 690, 710, {{8{8'hA5}}, {8{8'h94}}, {8{8'h94}}, {8{8'h83}}}, 0);
+
+    // Same port in AW order: the later write present means the earlier too
+    block = 27'h00999;
+    rec   = add(0, 19, 770, 780, 8'h00);
+    rec   = add(1, 20, 800, 0, 8'h11, {16'h0000, 16'hFFFF});
+    rec   = add(1, 21, 805, 0, 8'h22, {16'hFFFF, 16'h0000});
+    expect_read("port order none", 790, 810, fill_byte(8'h00), 1);
+    expect_read("port order first", 790, 810, split_bytes(8'h11, 8'h00, 16), 1);
+    expect_read("port order both", 790, 810, split_bytes(8'h11, 8'h22, 16), 1);
+    expect_read("port order second alone", 790, 810, split_bytes(8'h00, 8'h22, 16), 0);
+
+    // A write hidden by a later one still sits between two others
+    block = 27'h00AAA;
+    rec   = add(0, 30, 900, 910, 8'h31);
+    rec   = add(1, 30, 920, 930, 8'h42, {16'h0000, 16'hFFFF});
+    rec   = add(2, 30, 940, 950, 8'h53, {16'h0000, 16'hFFFF});
+    expect_read("hidden between", 960, 970, split_bytes(8'h53, 8'h31, 16), 1);
+    expect_read("hidden between stale", 960, 970, split_bytes(8'h42, 8'h31, 16), 0);
+
+    // A hidden write ordered before a write of its port still in flight, which
+    // the read may or may not see
+    block = 27'h00BBB;
+    rec   = add(0, 40, 1000, 1010, 8'h61);
+    rec   = add(0, 41, 1001, 1011, 8'h62, {16'h0000, 16'hFFFF});
+    rec   = add(1, 40, 1020, 1030, 8'h63, {16'h0000, 16'hFFFF});
+    rec   = add(0, 42, 1040, 0, 8'h64, {16'hFFFF, 16'h0000});
+    expect_read("hidden before in flight", 1035, 1050, split_bytes(8'h63, 8'h61, 16), 1);
+    expect_read("hidden with in flight", 1035, 1050, split_bytes(8'h63, 8'h64, 16), 1);
+    expect_read("hidden stale", 1035, 1050, split_bytes(8'h62, 8'h61, 16), 0);
+    block = 27'h12345;
 
     // Controller reset: content undefined
     model.clear_memory();
