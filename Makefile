@@ -160,7 +160,8 @@ clean:
 
 # SYNTHESIS
 # The OpenROAD flow runs where it is installed, with syn/config.mk as its
-# design config and every output under build/syn. synth-unit takes
+# design config and every output under build/syn. synth runs synth-p4 and
+# synth-p3rt, which take the variant tops whole. synth-unit takes
 # UNIT=<module> and, optionally, UNIT_PARAMS="NAME=VALUE ...". pnr lays out
 # each design in PNR_DESIGNS, with parameters from PNR_PARAMS_<design>.
 SYN_DIR := $(BUILD)/syn
@@ -174,26 +175,36 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)) \
 	NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr $(addprefix synth-,$(VARIANTS))
 
-# Synthesize $(1) with parameters $(2) from scratch, then time it. Fails on
-# negative setup slack at the slow corner.
+# Synthesize $(1) with parameters $(2) from scratch, then time it. Fails on a
+# missing cell count, area or slack, and on negative setup slack at the slow
+# corner for any clock.
 define syn_run
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/$(1).summary
+	@date +%s > $(SYN_DIR)/$(1).start
 	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" clean_synth
 	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" synth
 	FY_SUMMARY=$(abspath $(SYN_DIR)/$(1).summary) $(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" \
 	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=2_timing
 	@test -s $(SYN_DIR)/$(1).summary || { echo "$(1): no timing summary"; exit 1; }
+	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$(1).start) ))" >> $(SYN_DIR)/$(1).summary
 	@cat $(SYN_DIR)/$(1).summary
-	@awk -F': ' '/^worst setup slack/ { found = 1; if ($$2 < 0) bad = 1 } \
-	  END { if (!found) print "$(1): slack missing from summary"; exit (!found || bad) }' \
+	@awk -F': ' '/^cells:/ { cells = ($$2 ~ /^[0-9]+$$/ && $$2 > 0) } \
+	  /^area/ { area = ($$2 ~ /^[0-9.]+$$/ && $$2 > 0) } \
+	  /^worst setup slack/ { found = 1; \
+	    if ($$2 !~ /^-?[0-9.]+$$/) { print "$(1): " $$1 " missing"; bad = 1 } \
+	    else if ($$2 < 0) bad = 1 } \
+	  END { if (!cells) print "$(1): cell count missing"; if (!area) print "$(1): area missing"; \
+	    if (!found) print "$(1): slack missing from summary"; exit (!cells || !area || !found || bad) }' \
 	  $(SYN_DIR)/$(1).summary
 endef
 
-synth:
-	$(call syn_run,fy_lpddrc_p4,)
+synth: $(addprefix synth-,$(VARIANTS))
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	$(call syn_run,fy_lpddrc_$*,)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }

@@ -2,14 +2,17 @@
 # Every proof runs from its own folder into build/formal/<unit>_<task>, and
 # any status but PASS fails the target. A proof listed in
 # FORMAL_KNOWN_ISSUES must end in FAIL, which is reported and does not fail
-# the target. An undecided proof fails in both lists.
+# the target. An undecided or timed-out proof fails in both lists. The proofs
+# run FORMAL_JOBS at a time, each writing its own result line, and a proof
+# that leaves no result line fails too.
 BUILD ?= build
 VERILATOR ?= verilator
 JOBS ?= 2
 SBY ?= sby
 
-FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_DIR := $(abspath $(BUILD))/formal
+FORMAL_TIMEOUT ?= 2400
+FORMAL_JOBS ?= $(shell nproc 2> /dev/null || echo 2)
 
 # unit or unit:task, see the [tasks] of formal/<unit>/<unit>.sby
 FORMAL_PROOFS := sched:bmc_same sched:bmc_apart \
@@ -19,26 +22,31 @@ FORMAL_KNOWN_ISSUES ?=
 FORMAL_SIM_SEEDS ?= 1 2 3
 FORMAL_SIM_CYCLES ?= 20000
 
-.PHONY: formal formal-sim formal-teeth
+.PHONY: formal formal-proof formal-sim formal-teeth
 
 # Run one proof. $(1) is the folder holding formal/ and rtl/, $(2) unit,
-# $(3) task, $(4) output folder. Prints the status word sby left.
+# $(3) task, $(4) absolute output folder. Sets status to the word sby left,
+# or to TIMEOUT or ERROR.
 define formal_run
 	rm -rf $(4); mkdir -p "$$(dirname $(4))"; \
 	( cd $(1)/formal/$(2) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f $(2).sby \
-	  -d $(CURDIR)/$(4) $(3) ) < /dev/null > $(4).log 2>&1; \
+	  -d $(4) $(3) ) < /dev/null > $(4).log 2>&1; \
+	rc=$$?; \
 	status=$$(cat $(4)/status 2>/dev/null | awk '{ print $$1; exit }'); \
+	test $$rc -ne 124 || status=TIMEOUT; \
 	test -n "$$status" || status=ERROR
 endef
 
-formal:
+# One proof, named by PROOF=<unit>[:<task>]. Its line goes to
+# build/formal/<unit>_<task>.result.
+formal-proof:
+	@test -n "$(PROOF)" || { echo "formal-proof needs PROOF=<unit>[:<task>]"; exit 1; }
 	@mkdir -p $(FORMAL_DIR)
-	@rm -f $(FORMAL_DIR)/summary.txt
-	@bad=0; for proof in $(FORMAL_PROOFS); do \
-	  unit=$${proof%%:*}; task=$${proof#$$unit}; task=$${task#:}; \
+	@proof=$(PROOF); unit=$${proof%%:*}; task=$${proof#$$unit}; task=$${task#:}; \
 	  out=$(FORMAL_DIR)/$$unit$${task:+_$$task}; \
+	  rm -f $$out.result; \
 	  start=$$(date +%s); \
-	  $(call formal_run,.,$$unit,$$task,$$out); \
+	  $(call formal_run,$(CURDIR),$$unit,$$task,$$out); \
 	  secs=$$(( $$(date +%s) - start )); \
 	  known=0; for k in $(FORMAL_KNOWN_ISSUES); do test "$$k" = "$$proof" && known=1; done; \
 	  how=$$(awk '/^mode/ { m = $$2 } /^depth/ { d = ", depth " $$2 } \
@@ -46,11 +54,28 @@ formal:
 	    END { if (m == "prove") m = "unbounded"; print m d ", " e }' $$out/config.sby 2>/dev/null); \
 	  if [ "$$status" = PASS ] && [ $$known -eq 0 ]; then result=PASS; \
 	  elif [ "$$status" = FAIL ] && [ $$known -eq 1 ]; then result="KNOWN ISSUE (FAIL)"; \
-	  else result="FAIL ($$status)"; bad=1; \
+	  else result="FAIL ($$status)"; \
 	    grep -E 'failed assertion|ERROR' $$out.log | head -n 10; \
 	  fi; \
-	  echo "$$proof: $$result ($$how), $$secs s" | tee -a $(FORMAL_DIR)/summary.txt; \
+	  echo "$$proof: $$result ($$how), $$secs s" > $$out.result; \
+	  cat $$out.result
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/summary.txt $(FORMAL_DIR)/*.result
+	@start=$$(date +%s); \
+	printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} \
+	  $(MAKE) --no-print-directory formal-proof PROOF={} || true; \
+	bad=0; for proof in $(FORMAL_PROOFS); do \
+	  unit=$${proof%%:*}; task=$${proof#$$unit}; task=$${task#:}; \
+	  result=$(FORMAL_DIR)/$$unit$${task:+_$$task}.result; \
+	  if [ ! -s $$result ]; then echo "$$proof: FAIL (no result)" > $$result; fi; \
+	  grep -Eq '^[^ ]+: (PASS|KNOWN ISSUE \(FAIL\)) ' $$result || bad=1; \
+	  cat $$result >> $(FORMAL_DIR)/summary.txt; \
 	done; \
+	echo "formal wall time: $$(( $$(date +%s) - start )) s, $(FORMAL_JOBS) at a time" \
+	  >> $(FORMAL_DIR)/summary.txt; \
+	echo "--- formal summary"; cat $(FORMAL_DIR)/summary.txt; \
 	exit $$bad
 
 # Each planted fault must make its proof fail. A fault that no longer

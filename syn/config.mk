@@ -30,8 +30,10 @@ export SDC_FILE = $(FY_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # A variant top keeps its larger modules, so that abc maps one module at a
-# time rather than the whole flattened design in a single run.
-ifneq ($(filter fy_lpddrc_%,$(FY_TOP)),)
+# time rather than the whole flattened design in a single run. fy_sched is
+# kept the same way, so that its figures match the scheduler inside a variant
+# top.
+ifneq ($(filter fy_lpddrc_% fy_sched,$(FY_TOP)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 # Left empty on purpose, so adders are mapped by abc with the rest of the logic.

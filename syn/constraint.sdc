@@ -59,15 +59,19 @@ if {![dict exists $clock_periods cclk] && ![dict exists $clock_periods aclk0]} {
 
 # PORT DOMAINS
 # APB ports belong to pclk and rt_ ports to rt_aclk. The AXI buses of a
-# variant top are split among the port clocks by index, and the AXI side of
-# fy_port belongs to aclk0. Every other port, and every port whose clock the
-# design lacks, belongs to cclk.
+# variant top, and the port-clock buses of fy_regs, are split among the port
+# clocks by index. The AXI side of fy_port, with its counters and port-clock
+# configuration, belongs to aclk0. Every other port, and every port whose
+# clock the design lacks, belongs to cclk. wake_o is an OR of flags from
+# every domain and the clock generator synchronizes it, so it is kept with
+# pclk and only its pclk part is timed.
 set apb_ports {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
   prdata_o pready_o pslverr_o irq_o wake_o presetn_i prst_ni}
-set unit_axi_ports {aw_* w_* b_* ar_* r_* active_o arst_ni}
+set port_bus_ports {s_* aresetn_i arst_ni port_stats_i stats_clear_o port_acfg_o}
+set unit_axi_ports {aw_* w_* b_* ar_* r_* active_o arst_ni acfg_i stats_clear_i stats_o}
 
 proc fy_port_clock {port_name} {
-  global apb_ports unit_axi_ports clock_periods aclk_count
+  global apb_ports port_bus_ports unit_axi_ports clock_periods aclk_count
   regexp {^([^\[]+)(\[([0-9]+)\])?$} $port_name match base_name subscript bit
   set clock cclk
 
@@ -79,9 +83,13 @@ proc fy_port_clock {port_name} {
   if {[string match rt_* $base_name]} {
     set clock rt_aclk
   }
-  if {$clock eq "cclk" && $aclk_count > 0 && ([string match s_* $base_name] || $base_name eq "aresetn_i")} {
-    set bus_width [llength [fy_bus_bits $base_name]]
-    set clock aclk[expr {$bit / ($bus_width / $aclk_count)}]
+  if {$clock eq "cclk" && $aclk_count > 0 && $bit ne ""} {
+    foreach pattern $port_bus_ports {
+      if {[string match $pattern $base_name]} {
+        set bus_width [llength [fy_bus_bits $base_name]]
+        set clock aclk[expr {$bit / ($bus_width / $aclk_count)}]
+      }
+    }
   }
   if {$clock eq "cclk" && $aclk_count == 0} {
     foreach pattern $unit_axi_ports {

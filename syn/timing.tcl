@@ -11,14 +11,19 @@ set summary_file $::env(FY_SUMMARY)
 # pin, macro pin and output port is still timed.
 set sta_recovery_removal_checks_enabled 0
 
-# CELL COUNT
+# CELL COUNT AND AREA
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cell_count 0
 set macro_count 0
-foreach inst [[ord::get_db_block] getInsts] {
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
   incr cell_count
-  if {[[$inst getMaster] isBlock]} {
+  if {[$master isBlock]} {
     incr macro_count
   }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 
 # WORST PATH
@@ -73,6 +78,27 @@ set end_pin [lindex $path_pins end]
 set levels [fy_logic_levels $path_pins]
 
 set slack [sta::format_time [$worst slack] 1]
+
+# PER CLOCK
+# Each path is counted under its capture clock. A clock with no constrained
+# path at all is reported as missing, which fails the summary check.
+set clock_lines {}
+foreach clock [lsort [lmap clock [all_clocks] {get_name $clock}]] {
+  set clock_ends [find_timing_paths -path_delay max -corner $corner \
+    -group_path_count 1 -sort_by_slack -to [get_clocks $clock]]
+  if {[llength $clock_ends] == 0} {
+    lappend clock_lines "worst setup slack (ps) $clock: none"
+    continue
+  }
+  set clock_path [lindex $clock_ends 0]
+  set clock_pins [fy_path_pins $clock_path]
+  lappend clock_lines "worst setup slack (ps) $clock: [sta::format_time [$clock_path slack] 1]"
+  lappend clock_lines "worst path $clock: [get_full_name [lindex $clock_pins 0]] to\
+    [get_full_name [lindex $clock_pins end]], [fy_logic_levels $clock_pins] levels"
+  report_checks -path_delay max -corner $corner -group_path_count 1 -digits 1 \
+    -to [get_clocks $clock]
+}
+
 set failing 0
 foreach path_end [find_timing_paths -path_delay max -corner $corner \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.01] {
@@ -112,12 +138,16 @@ set summary [open $summary_file w]
 puts $summary "design: $::env(DESIGN_NAME)"
 puts $summary "cells: $cell_count"
 puts $summary "macros: $macro_count"
+puts $summary "area (um2): [format %.1f $cell_area]"
 puts $summary "corner: $corner"
 puts $summary "worst setup slack (ps): $slack"
 puts $summary "failing setup endpoints: $failing"
 puts $summary "worst path start: [get_full_name $start_pin]"
 puts $summary "worst path end: [get_full_name $end_pin]"
 puts $summary "worst path logic levels: $levels"
+foreach line $clock_lines {
+  puts $summary $line
+}
 puts $summary "worst internal setup slack (ps): $internal_slack"
 puts $summary "worst internal path: $internal_start to $internal_end"
 puts $summary "worst internal path logic levels: $internal_levels"
