@@ -5,8 +5,7 @@ The plan was reviewed before any RTL was written, by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added cases
 R17 to R22. Each row gives the failing case, its severity, the change made to
-the design and the test or run that covers it. "None yet" means that no test
-shows the case handled so far.
+the design and the test or run that covers it.
 
 Ordinary operation
 ------------------
@@ -110,14 +109,14 @@ Limits, errors and mode changes
      - medium
      - The wait is skipped when the real-time port is idle or in reset and
        ends at a programmed timeout with a status bit.
-     - None yet
+     - ``make top-p3rt-rt-watermark``
    * - R11
      - A write given B and still queued is lost at a controller reset, but
        only writes without B were said to be undefined.
      - medium
      - A controller reset initializes the device again, and all DRAM content
        is undefined afterwards.
-     - ``make top-reset-ctrl``
+     - ``make top-reset-ctrl``, ``make top-p3rt-ctrl-reset-writes``
 
 Budgets
 -------
@@ -161,14 +160,14 @@ Budgets
      - medium
      - Stage one registers each bank's oldest eligible hit and miss, so stage
        two is a 16-way pick.
-     - None yet (no timing run of the scheduler)
+     - ``make synth-unit UNIT=fy_sched`` (stage two alone has positive slack, see the README)
    * - R16
      - A real-time read of N beats ends at least N-1 cycles after its first
        beat, so a 256-beat read cannot meet 300 cycles.
      - medium
      - The budget is 117 cycles plus one per beat after the first, and the
        300-cycle limit holds for reads of up to 16 beats.
-     - None yet
+     - ``make top-p3rt-rt-budget``, ``make top-p3rt-rt-latency``
 
 Second review
 -------------
@@ -215,7 +214,7 @@ Second review
      - ``wake_o`` also follows a ``pclk_i`` flag for pending commands and
        configuration, and a flag held from controller reset until the cclk
        side leaves reset.
-     - None yet
+     - ``make top-selfrefresh`` (wake from an APB access), ``make top-reset-ctrl-phase``
    * - R21
      - Over-budget ports whose requests are all urgent take precedence over a
        port within budget, which then gets only starvation grants.
@@ -230,3 +229,68 @@ Second review
      - The real-time port accepts an AR only while its accepted and not yet
        returned beats stay within ``RT_LIMIT``.
      - ``make unit-port`` (64 reads of 16 beats against a limit of 160)
+
+Revised scheduler and reset crossings
+-------------------------------------
+
+The first scheduler stage selected entry fields per bank and did not
+synthesize, and a port reset could tear a request on the controller clock
+side. We changed the scheduler to work on per-entry vectors and added the
+reset-crossing rule, and the change was reviewed again with the same brief.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Bank 3 takes PRE in cycle N while an entry for its open row is
+       admitted. The entry keeps a hit bit on a closed bank and no ACT is
+       ever picked for it. With an ACT instead, a stream's next burst turns
+       into a miss that costs tRP plus tRCD.
+     - high
+     - Every row-slot command is registered and rewrites, in the next cycle,
+       the row-hit bit of every valid entry of its bank, the entry admitted
+       in the pick cycle included. An admission in that next cycle compares
+       against the table that already holds the command.
+     - ``make unit-sched`` (``admit_act``, ``admit_pre``), ``make unit-mapq`` (``rowhit``), the row-hit assertion of the queue in every test
+   * - C2
+     - Bank 5 holds two older writes and a read for its open row in the read
+       phase. The bank offers only the writes, stage two masks them, and the
+       read waits until the high watermark.
+     - high
+     - Winners come only from entries of the current direction and from
+       urgent entries of either direction, and the precharge rule counts only
+       current-direction hits.
+     - ``make unit-sched`` (``dir_c2``)
+   * - C3
+     - A controller reset drops the controller-clock write pointer of a
+       port's R FIFO while the port clock reader runs, so stale beats reach a
+       master that is not in reset, and the request FIFOs replay entries
+       already answered with SLVERR.
+     - high
+     - The reset-crossing sequence runs on every port for a controller reset
+       too. The outstanding table stays in the port's own domain, and the
+       request into the controller clock is the port's held reset state.
+     - ``make top-reset-ctrl-phase``, ``make top-reset-ctrl-in-port``, ``make unit-port``
+   * - C4
+     - A port is reset while both channels are in self-refresh with cclk
+       stopped. Its controller-clock half cannot enter reset, READY stays low
+       and ``wake_o`` stays low.
+     - high
+     - A pending port reset request is part of ``wake_o``, and the sequencer
+       lets the clock run without leaving self-refresh until the handshake
+       ends.
+     - ``make top-reset-port-clkstop``, ``make unit-fsw`` (``sr_port_reset``), ``make unit-port``
+   * - C5
+     - Rewriting row-hit bits from the stage-two pick in the same cycle adds
+       about eight logic levels, 3.3 to 3.9 ns in all.
+     - medium
+     - The rewrite happens in the next cycle from the registered command, a
+       column command requires an open bank, tRAS and tRP cover a stale miss
+       winner, and the urgent-class split moves into stage one.
+     - ``make synth-unit UNIT=fy_sched`` (negative slack on input-to-output paths only, see the README)

@@ -314,7 +314,15 @@ high, and the block then completes the handshake. ``wake_o`` is the OR of:
 - a ``pclk_i`` flag that is set while a command or a configuration change
   written over APB has not yet been taken by the ``cclk_i`` side;
 - a flag that is set asynchronously by ``cresetn_i`` low and cleared once the
-  ``cclk_i`` side is out of reset.
+  ``cclk_i`` side is out of reset;
+- a flag of every port that is set while the reset of the port waits for
+  ``cclk_i``. It rises within four ``aclk_i`` cycles of ``aresetn_i[p]`` or
+  ``cresetn_i`` falling and falls once the ``cclk_i`` half of the port is in
+  reset. It rises again when both resets have ended and falls once that half
+  is out of reset.
+
+A port reset while ``cclk_i`` is stopped therefore starts the clock, and a
+port that stays in reset does not keep it running.
 
 Address map
 -----------
@@ -450,13 +458,65 @@ PHY interface is, on both channels together:
 A software command and an error step-down are served one at a time. A
 step-down takes precedence over a pending software command for a higher rate.
 A software switch to the step-down's target or lower is served instead, and
-the step-down is then dropped.
+the step-down is then dropped. The target of a step-down is one set point
+below the set point active when it was requested. It is also dropped when a
+switch has reached that target before the step-down is served, so a step-down
+never moves more than one set point below the rate at which its errors were
+counted.
+
+On the P3RT top, a switch first waits for the real-time master to fill its
+buffer. After the target table has been copied and before admission stops,
+the block waits until ``rt_level_i`` is at or above
+``RT_PREFETCH.WATERMARK``, the real-time port is idle, or
+``RT_PREFETCH.TIMEOUT`` cycles have passed. The port is idle while it has no
+AXI read accepted and not yet completed and ``rt_arvalid_i`` is low, and also
+while ``rt_aresetn_i`` holds it in reset. The level and the idle state reach
+``cclk_i`` through synchronizers, so the wait sees them a few cycles late.
+``STATUS.WM_TIMEOUT`` is cleared when a wait begins and set when a wait ends
+on the timeout, so it reports the last switch. The wait is not part of the
+switch overhead. Initialization and self-refresh entry do not wait.
 
 The switch overhead is counted from step 1 (in drain mode, from the cycle the
 queues are empty) to the first RD or WR at the new set point. The programmed
 waits (tRP, tRFCpb, tRFCab, tMRW, tMRD, the MRW delays, tSR, tXSR) and the
 handshake latencies (request to acknowledge and its return, each at the block's
 ports) are subtracted. The rest is at most 96 cycles.
+
+Power states
+------------
+
+Power-down is entered per channel. The block issues PDE after ``PD_IDLE``
+consecutive cycles in which the channel's queue is empty, none of its reads
+is in flight, every port is idle, no refresh of the channel is due, and no
+switch or self-refresh sequence is pending. A due refresh is one that has
+been postponed. Each refresh pulled in before the entry therefore lengthens
+the stay by one tREFIpb, and no more than one refresh is owed when the
+channel leaves. A channel in power-down issues PDX when a request
+arrives, a refresh comes due or a sequence must start. The due refresh is
+issued after tXP, and the idle count starts again once no refresh is due.
+
+A request or a due refresh that arrives in the cycle of the PDE, or while
+tCKE runs, does not cancel the PDE. The PDX then follows once tCKE has
+passed. One that arrives in the cycle of the PDX or while tXP runs is served
+after tXP, and the channel does not enter power-down again before it has been
+served and ``PD_IDLE`` idle cycles have passed.
+
+Self-refresh is entered for both channels on ``CMD`` (self-refresh entry) or
+after ``SR_IDLE`` idle cycles. Admission stops, the queues drain, the refresh
+credit is settled, and PREAB and SRE are issued. The block then asks the
+clock generator to stop ``cclk_i`` (``clk_stop_o``). The request is made only
+after the ``pclk_i`` side holds the current status word and every pending
+interrupt event, so ``STATUS.SELF_REFRESH`` reads 1 and ``INT_STATUS`` is up
+to date while ``cclk_i`` is stopped. Self-refresh is left
+with SRX on ``CMD`` (self-refresh exit), on port activity, on a step-down or
+on a switch command. Admission then opens, and no command follows the SRX
+within tXSR.
+
+When ``cclk_i`` runs again in self-refresh only because a port reset is
+pending, the block completes the clock stop handshake and stays in
+self-refresh until the reset handshake of that port is over. It then asks
+for the clock stop again, with no SRX. An exit reason that arrives in that
+time ends self-refresh as above.
 
 Initialization
 --------------
@@ -481,6 +541,12 @@ DRAM timing
 Every timing parameter is a number of cycles at the set point of its table.
 A rule "A to B, t" means that B may be issued ``t`` or more cycles after A,
 counting A's cycle as zero. A value of 0 acts as 1.
+
+When a set-point change or a stop of ``cclk_i`` falls between A and B,
+``t`` is taken from the table of A's set point and converted to time at the
+period of that set point, and B may be issued once that time has passed. The
+cycles counted after the change do not apply. With the reset tables, a REFab
+issued at SP2 allows an SRX at SP0 212.5 ns later (17 cycles of SP2).
 
 .. list-table::
    :header-rows: 1
@@ -553,6 +619,13 @@ window. With ``CTRL.AUTO_STEP_DOWN`` set and the active set point above SP2,
 it also switches down one set point. At SP2 it sets ``STATUS.ERR_AT_FLOOR``
 instead.
 
+The event is raised for every window over the threshold, also when several
+such windows follow each other, at SP2 and with ``CTRL.AUTO_STEP_DOWN``
+clear. ``STATUS.ERR_AT_FLOOR`` is cleared at the end of a window at or below
+the threshold. The windows of the two channels run in step, and each channel
+raises its own event, so one window over the threshold on both channels can
+set ``INT_STATUS.STEP_DOWN`` twice before software clears it.
+
 Quality of service
 ------------------
 
@@ -600,14 +673,27 @@ Resets of one domain
      - The port drops requests not yet admitted, waits until none of its
        reads is in flight and discards their data. Admitted writes complete to
        DRAM, so a write burst interrupted by the reset may be written in part.
-       Every AXI ``READY`` of the port stays low until both halves of the port
-       are out of reset. Other ports are not affected.
+       A request of the port can still be admitted for four ``aclk_i`` cycles
+       and then four ``cclk_i`` cycles after ``aresetn_i[p]`` falls, and at
+       most one more on each channel after that. While admission is closed
+       that last request waits, and the port stays in reset until admission
+       opens. Every AXI ``READY`` of the port stays low until both halves of
+       the port are out of reset. A port reset that overlaps a controller
+       reset, or begins and ends inside one, also completes. Other ports are
+       not affected.
    * - ``cresetn_i``
      - The queues are lost and the device is initialized again, so DRAM
        content is undefined. Each port completes every accepted transaction
        with ``SLVERR``: remaining R beats with zero data, and B after the
-       remaining W beats of the burst have been accepted and discarded.
-       ``AWREADY`` and ``ARREADY`` stay low until initialization ends.
+       remaining W beats of the burst have been accepted and discarded. No
+       request queued before the reset is admitted after it. An address can
+       still be accepted in the first two ``aclk_i`` cycles after
+       ``cresetn_i`` falls and is answered in the same way. From then on
+       ``AWREADY`` and ``ARREADY`` stay low until initialization ends. An R
+       beat or B response that the port took from the controller side in
+       those two cycles is delivered as it was (``OKAY`` with its data) and
+       held until the master accepts it, and every response the port
+       presents for the first time later is ``SLVERR``.
    * - ``presetn_i``
      - Registers return to their reset values, which closes admission. The
        block keeps refreshing with its active timing, so DRAM content
