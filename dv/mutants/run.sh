@@ -17,6 +17,7 @@ TIMEOUT_FLOOR=300
 TIMEOUT_FACTOR=3
 MAX_WAIVED=2
 LINE_DRIFT=40
+PROOF_LIMIT=3600
 
 submake() {
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory JOBS=2 "$@"
@@ -188,13 +189,50 @@ while IFS=$'\t' read -r id unit kind file line old new test status; do
 done <<< "$rows"
 wait
 
+# EQUIVALENCE PROOFS
+# A survivor whose status reads "equivalent (make <target>): <reason>" passes
+# only when that target exits 0 in this run. Each target runs once, on the
+# repository itself rather than a mutant copy, and writes under OUT. Such a
+# row is not a waiver.
+declare -A proof_rc
+
+while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
+  [[ $status == equivalent* ]] || continue
+  result=$(cut -f5 "$OUT/$id/result")
+  [[ $result == survived || $result == timeout ]] || continue
+  detail=$(cut -f7 "$OUT/$id/result")
+  if [[ $status =~ ^equivalent\ \(make\ ([[:alnum:]_.-]+)\):\ [^[:space:]] ]]; then
+    target=${BASH_REMATCH[1]}
+    if [ -z "${proof_rc[$target]+set}" ]; then
+      timeout -k 30 "$PROOF_LIMIT" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+        make --no-print-directory JOBS=2 BUILD="$OUT/proofs" "$target" \
+        < /dev/null > "$OUT/proof_$target.log" 2>&1
+      proof_rc[$target]=$?
+    fi
+    if [ "${proof_rc[$target]}" -eq 0 ]; then
+      verdict="$result, equivalent"
+    else
+      verdict="$result, not proved"
+    fi
+    detail="${detail:+$detail, }make $target exit ${proof_rc[$target]}"
+  else
+    verdict="$result, no proof named"
+    detail="${detail:+$detail, }status must start with: equivalent (make <target>):"
+  fi
+  awk -F'\t' -v OFS='\t' -v verdict="$verdict" -v detail="$detail" \
+    '{ $5 = verdict; $7 = detail; print }' "$OUT/$id/result" > "$OUT/$id/result.new"
+  mv "$OUT/$id/result.new" "$OUT/$id/result"
+  printf '%-4s %-17s %-32s %-18s %s\n' "$id" proof "${target:+make $target}" "$verdict" "$detail"
+  target=""
+done <<< "$rows"
+
 # SUMMARY
-# Only killed and waived rows pass. A row that no longer builds
-# or whose line is gone must leave the table.
+# Only killed, waived and proved equivalent rows pass. A row that no longer
+# builds or whose line is gone must leave the table.
 cut -f1 <<< "$rows" | while read -r id; do cat "$OUT/$id/result"; done > "$OUT/results.tsv"
 echo
 awk -F'\t' '{ n[$5]++ } END { for (s in n) printf "%-16s %d\n", s, n[s] }' "$OUT/results.tsv" | sort
-bad=$(awk -F'\t' '$5 != "killed" && $5 !~ /, waived$/' "$OUT/results.tsv")
+bad=$(awk -F'\t' '$5 != "killed" && $5 !~ /, (waived|equivalent)$/' "$OUT/results.tsv")
 waived=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $9 ~ /^waived/' "$TABLE" | wc -l)
 if [ "$waived" -gt "$MAX_WAIVED" ]; then
   bad=$(printf '%s\ntable\t\t\t\t%d rows waived, at most %d\n' "$bad" "$waived" "$MAX_WAIVED" | sed '/^$/d')
