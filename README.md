@@ -38,15 +38,21 @@ points. The block ends at an abstract PHY command-and-data interface.
   per port.
 - Address map with bank and bank-group XOR hashing, 48-entry queue per channel
   with same-address dependencies, write data buffer.
-- FR-FCFS scheduling in two pipeline stages, bank state machines, all the
-  timing parameters of the specification, write drain, row-hit streak cap,
-  deadline escalation.
+- FR-FCFS scheduling in two pipeline stages on per-entry vectors: each
+  entry keeps its bank and row hit as state, stage one registers per-bank
+  winner vectors, and stage two reads only the two picked entries. Bank state
+  machines, all the timing parameters of the specification, write drain,
+  row-hit streak cap, deadline escalation.
 - Per-bank refresh with eight postponed or pulled in.
 - Read retry on a PHY error flag and an error window that requests a step
   down.
 - One sequencer for initialization, frequency switches in hold or drain
-  mode (software command or error step-down), power-down per channel and
-  self-refresh with clock stop and wake.
+  mode (software command or error step-down), power-down per channel left on
+  a request or a due refresh, and self-refresh with clock stop and wake.
+- Resets of each domain alone. A port or controller reset reaches the
+  controller-clock half of every affected port through a handshake, so no
+  torn or replayed request crosses, and a port reset with the clock stopped
+  wakes it.
 - APB4 registers with shadowed timing and MRW tables per set point, per-port
   byte and read-latency counters read by snapshot, per-channel error counters
   and an interrupt.
@@ -65,6 +71,9 @@ and, for the ordering models, Rumur.
 make lint test elab
 ```
 
+CI (`.ci/run`) runs these three, then `make mutants` and `make formal-sim`,
+with `make formal` side by side in the background.
+
 `make test` runs every unit and top-level test, four at a time, and ends with
 a line `N passed, N failed`. A test in the known-issues list below still runs
 and is reported as KNOWN without failing the run.
@@ -74,11 +83,14 @@ and is reported as KNOWN without failing the run.
 | `make lint` | Verilator `-Wall` and slang on both variants, the register header through GCC |
 | `make elab` | Yosys elaboration of both variants, no latch, loop, undriven or multiply driven net, RAM macro mapping |
 | `make test` | unit benches, testbench self-test, top-level tests on both variants |
-| `make formal` | SymbiYosys proofs of scheduler timing, refresh bound and queue hold |
+| `make formal` | SymbiYosys proofs of scheduler timing, refresh bound and queue hold, side by side (see [doc/verification.rst](doc/verification.rst)) |
+| `make formal-sim` | the same properties as concurrent SVA in Verilator under random legal inputs |
 | `make mutants` | one-line deliberate test bugs of the mutant table, each on a copy |
+| `make mutant-equiv` | SymbiYosys proof that a surviving mutant marked equivalent gives the design's outputs |
 | `make model` | Murphi ordering models (outside CI) |
 | `make synth-unit UNIT=fy_qos` | one unit through ASAP7 synthesis and timing at 320 MHz |
-| `make synth`, `make pnr` | whole P4 synthesis, layout of the smaller units (outside CI) |
+| `make synth` | `synth-p4` and `synth-p3rt`, each variant whole through ASAP7 synthesis and timing per clock (outside CI) |
+| `make pnr` | layout of the smaller units one by one from the same config and SDC (outside CI) |
 
 The C register header is `sw/fy_lpddrc_regs.h`.
 
@@ -90,46 +102,68 @@ stated.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.98% and 99.98% | `make top-perf-seq` |
-| Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 63.0% and 62.9% | `make top-perf-rand` |
+| Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 63.6% and 64.2% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.6% (worst window) | `make top-isolation` |
-| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 23 worst, 16.7 mean over 12 switches | `make top-switch` |
-| Switch overhead, drain mode | at most 96 cycles | 25 worst, 16.5 mean over 12 switches | `make top-switch` |
+| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R | at most 300 cycles | worst 72, 99th percentile 68, mean 50.2 over 598 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats (P3RT) | at most 300 cycles | worst 71 (14 beats) | `make top-p3rt-rt-budget` |
+| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 31 worst, 19.5 mean over 12 switches | `make top-switch` |
+| Switch overhead, drain mode | at most 96 cycles | 20 worst, 15.4 mean over 12 switches | `make top-switch` |
+| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 32 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 950 ps, fy_port 1203 ps, fy_rdret 1457 ps, fy_fsw 1465 ps, fy_regs 1178 ps | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1488 ps, fy_regs 907 ps | `make synth-unit` |
+| Scheduler of one channel after synthesis | no negative slack | -178.7 ps on input-to-output paths, +1,082 ps register to register, 55,539 cells, 6,770 µm² | `make synth-unit UNIT=fy_sched` |
+| Whole variants after synthesis | no negative slack | not finished, see the known issues | `make synth` |
+| Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (1,230 cells, setup slack 947 ps slow and 1118 ps fast, hold 4.5 ps); see the known issues for the others | `make pnr` |
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- The P3RT latency target (every real-time read of up to 16 beats within 300
-  cycles under saturating traffic) has no test yet, so it is not measured.
-  P3RT runs only `top-p3rt-smoke` and `top-p3rt-random`.
-- The switch corner case with refresh postponed at its limit and writes above
-  the high watermark is not reached by the stimulus of `make
-  top-switch-loaded` (at most 5.1 of 8 refreshes owed).
-- `make synth` does not finish: the first scheduler stage (about 156,000
-  generic gates per channel) stays in abc for over 45 minutes, so there is no
-  cell count or slack for fy_sched or the whole P4 design. Layout (`make pnr`)
-  has not been run.
-- The fy_fsw bench case `step_same_target` fails (reported as KNOWN by
-  `make unit-fsw`): a step-down pending at SP0 still runs after a queued
-  software switch to SP1 has reached its target, so the block ends at SP2.
-- `make coverage` is not built, and `make formal` is not run in CI. The
-  scheduler timing proof is bounded at depth 24, and the refresh proof runs at
-  2 banks.
-- Review cases R10 (prefetch watermark wait), R16 (real-time budget) and R20
-  (wake from a stopped clock) have no test.
+- `make synth` has not finished for either variant yet. The variant tops
+  synthesize each channel's first scheduler stage on its own, and abc spends
+  about 20 to 35 minutes on each, so there is no whole-variant cell count or
+  slack, and the path from the status delivery check in fy_regs into the
+  clock-stop request of fy_fsw is not yet timed across the two units.
+- `make synth-unit UNIT=fy_sched` ends at -178.7 ps on 21 endpoints after two
+  restructures. Every failing path runs from an input port to an output port
+  (`ref_bank_i` through the refresh lock and the column pick to
+  `tag_idx_o`), under the unit budget of 30% of the cycle outside the unit on
+  each side. Register-to-register slack is +1,082 ps. In the variants these
+  inputs come from fy_refresh and fy_regs registers through a few gates.
+- `make synth-unit UNIT=fy_sched` takes about 21 CPU-minutes, almost all of
+  it in abc on stage one (about 75,000 generic gates, mostly the 48-by-48
+  reductions), which is more than the few minutes the scheduler should take.
+- `make pnr`: fy_refresh passes. fy_qos and fy_rdret stop at I/O placement,
+  because their pin counts (5,168 and 2,687) need a larger die perimeter than
+  the common utilization of 40% gives. fy_fsw stops in clock tree synthesis
+  on the resizer's buffer limit. fy_regs was still routing and fy_mapq was
+  not run when this was written. Unit layouts therefore need a per-unit die
+  size, and the gate-level run from X has not been done.
+- A stale miss winner in the cycle after an ACT can close the row again when
+  tRAS is 1 or 2 cycles, which costs a PRE and an ACT (performance only). A
+  bench probe with tRAS of 1 and 2 showed it. Every table of the
+  specification uses tRAS of 4 or more, and no test runs the short values.
+- A bank whose only urgent hit was picked in the last cycle offers no second
+  hit in the next one, so it takes a column command on consecutive cycles
+  only from non-urgent hits.
+- An R or B beat written into a port's response FIFO in the very edge where
+  `aresetn_i` or `cresetn_i` asserts can be torn in silicon, because the
+  port-clock side stops taking beats two edges later, the depth of the pointer
+  synchronizer. Three-stage synchronizers on those FIFOs would remove it. No
+  simulation can show the window.
+- The specification does not say what sets `INT_STATUS.CMD_REFUSED` when a
+  `CMD` write is refused with `PSLVERR`. `make top-apb-errors` prints the
+  value and does not check it.
+- `make top-p3rt-rt-behind-write` also passes with the urgency threshold at
+  zero, because the direction turns once the oldest read waits on a write, so
+  it cannot show that urgency passes to the blocking write.
+- `make top-clkstop-traffic` sees only one or two address handshakes while
+  cclk is stopped, because the clock generator model restarts cclk within
+  2 ns of `wake_o`.
+- No share or isolation check runs on P3RT. The reference model counts the
+  real-time port's bytes, and `make top-p3rt-rt-latency` reports its share.
 - With programmed rates that add up to more than a channel, the weights
   decide among ports within budget, and a 25% port with weight 1 against
   aggressors of weight 8 got a quarter of its share in a unit probe.
 - Under a steady stream of urgent reads, writes wait until the queue fills.
-- At SP2, a run of error windows over the threshold raises
-  INT_STATUS.STEP_DOWN once, where the specification says once per window.
-- A power-down channel leaves power-down on a tREFIpb timer rather than on
-  the refresh credit.
-- A port reset asserts the reset of the cclk half of its FIFOs
-  asynchronously, so an admission in the same instant could take a torn
-  request. No simulation can show the window.
-- The reference model composes read data per byte, so it would accept a mix
-  of two overlapping writes within one 32-byte block.
