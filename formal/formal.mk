@@ -107,7 +107,7 @@ formal-teeth:
 FORMAL_SIM_UNITS := sched refresh mapq
 
 FORMAL_SIM_RTL_sched := rtl/common/fy_pkg.sv rtl/sched/fy_sched_pkg.sv rtl/sched/fy_sched_bank.sv \
-	rtl/sched/fy_sched_timing.sv rtl/sched/fy_sched_stage1.sv rtl/sched/fy_sched_dir.sv \
+	rtl/sched/fy_sched_timing.sv rtl/sched/fy_sched_older.sv rtl/sched/fy_sched_stage1.sv rtl/sched/fy_sched_dir.sv \
 	rtl/sched/fy_sched_pick.sv rtl/sched/fy_sched.sv
 FORMAL_SIM_RTL_refresh := rtl/common/fy_pkg.sv rtl/refresh/fy_refresh.sv
 FORMAL_SIM_RTL_mapq := rtl/common/fy_pkg.sv rtl/common/fy_ram_1r1w.sv rtl/mapq/fy_mapq_alloc.sv \

@@ -15,6 +15,7 @@ rtl/qos/fy_qos.sv
 rtl/refresh/fy_refresh.sv
 rtl/sched/fy_sched_bank.sv
 rtl/sched/fy_sched_timing.sv
+rtl/sched/fy_sched_older.sv
 rtl/sched/fy_sched_stage1.sv
 rtl/sched/fy_sched_pick.sv
 rtl/sched/fy_sched_dir.sv

@@ -15,6 +15,7 @@ prep -top fy_formal_m40
 [file files_m40.f]
 fy_pkg.sv
 fy_sched_pkg.sv
+fy_sched_older.sv
 fy_sched_stage1.sv
 fy_sched_stage1_m40.sv
 fy_formal_m40.sv
@@ -23,6 +24,7 @@ fy_formal_m40.sv
 ../../rtl/common/fy_assert.svh
 ../../rtl/common/fy_pkg.sv
 ../../rtl/sched/fy_sched_pkg.sv
+../../rtl/sched/fy_sched_older.sv
 ../../rtl/sched/fy_sched_stage1.sv
 ../../dv/mutants/mutants.tsv
 apply_mutant.sh

@@ -22,6 +22,7 @@ fy_pkg.sv
 fy_sched_pkg.sv
 fy_sched_bank.sv
 fy_sched_timing.sv
+fy_sched_older.sv
 fy_sched_stage1.sv
 fy_sched_dir.sv
 fy_sched_pick.sv
@@ -34,6 +35,7 @@ fy_formal_sched.sv
 ../../rtl/sched/fy_sched_pkg.sv
 ../../rtl/sched/fy_sched_bank.sv
 ../../rtl/sched/fy_sched_timing.sv
+../../rtl/sched/fy_sched_older.sv
 ../../rtl/sched/fy_sched_stage1.sv
 ../../rtl/sched/fy_sched_dir.sv
 ../../rtl/sched/fy_sched_pick.sv

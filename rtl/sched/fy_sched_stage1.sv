@@ -113,9 +113,13 @@ module fy_sched_stage1
   end
 
   // WINNERS
-  // The second hit is the oldest of its bank's class once the first is left
-  // out. A bank with a single urgent hit therefore offers no second hit.
+  // A winner is the entry of a set that no older entry of the same set
+  // precedes, within its bank or within the channel. Each set has its own
+  // reduction module. The second hit is the oldest of its bank's class once
+  // the first is left out, so a bank with a single urgent hit offers no
+  // second hit.
   logic [DEPTH-1:0] hit_first;
+  logic [DEPTH-1:0] hit_rest;
   logic [DEPTH-1:0] hit_second;
   logic [DEPTH-1:0] miss_first;
   logic [DEPTH-1:0] older_miss;
@@ -123,21 +127,86 @@ module fy_sched_stage1
   logic [DEPTH-1:0] miss_oldest;
   logic [DEPTH-1:0] read_oldest;
   logic [DEPTH-1:0] owner_oldest;
+  logic [DEPTH-1:0] before_hit_first;
+  logic [DEPTH-1:0] before_hit_second;
+  logic [DEPTH-1:0] before_miss_first;
+  logic [DEPTH-1:0] before_hit_oldest;
+  logic [DEPTH-1:0] before_miss_oldest;
+  logic [DEPTH-1:0] before_read_oldest;
+  logic [DEPTH-1:0] before_owner_oldest;
 
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      hit_first[i] = hit_class[i] && !(|(older_same[i] & hit_class));
-    end
-    for (int i = 0; i < DEPTH; i++) begin
-      hit_second[i] = hit_class[i] && !hit_first[i] && !(|(older_same[i] & hit_class & ~hit_first));
-      miss_first[i] = miss_class[i] && !(|(older_same[i] & miss_class));
-      older_miss[i] = |(older_same[i] & miss);
-      hit_oldest[i] = hit_top[i] && !(|(older_i[i] & hit_top));
-      miss_oldest[i] = miss_top[i] && !(|(older_i[i] & miss_top));
-      read_oldest[i] = read_waiting[i] && !(|(older_i[i] & read_waiting));
-      owner_oldest[i] = owns_row[i] && !(|(older_i[i] & owns_row));
-    end
-  end
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_hit_first (
+      .older_i(older_same),
+      .set_i  (hit_class),
+      .any_o  (before_hit_first)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_hit_second (
+      .older_i(older_same),
+      .set_i  (hit_rest),
+      .any_o  (before_hit_second)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_miss_first (
+      .older_i(older_same),
+      .set_i  (miss_class),
+      .any_o  (before_miss_first)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_older_miss (
+      .older_i(older_same),
+      .set_i  (miss),
+      .any_o  (older_miss)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_hit_oldest (
+      .older_i(older_i),
+      .set_i  (hit_top),
+      .any_o  (before_hit_oldest)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_miss_oldest (
+      .older_i(older_i),
+      .set_i  (miss_top),
+      .any_o  (before_miss_oldest)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_read_oldest (
+      .older_i(older_i),
+      .set_i  (read_waiting),
+      .any_o  (before_read_oldest)
+  );
+
+  fy_sched_older #(
+      .DEPTH(DEPTH)
+  ) u_owner_oldest (
+      .older_i(older_i),
+      .set_i  (owns_row),
+      .any_o  (before_owner_oldest)
+  );
+
+  assign hit_first    = hit_class & ~before_hit_first;
+  assign hit_rest     = hit_class & ~hit_first;
+  assign hit_second   = hit_rest & ~before_hit_second;
+  assign miss_first   = miss_class & ~before_miss_first;
+  assign hit_oldest   = hit_top & ~before_hit_oldest;
+  assign miss_oldest  = miss_top & ~before_miss_oldest;
+  assign read_oldest  = read_waiting & ~before_read_oldest;
+  assign owner_oldest = owns_row & ~before_owner_oldest;
 
   // PER-BANK SUMMARY
   // Every flag is an OR over one bank's entries of a single bit per entry.

@@ -2,7 +2,7 @@
 UNIT_SCHED_DIR := $(BUILD)/sched
 UNIT_SCHED_BIN := $(UNIT_SCHED_DIR)/obj/Vtb_fy_sched
 UNIT_SCHED_RTL := rtl/common/fy_pkg.sv rtl/sched/fy_sched_pkg.sv rtl/sched/fy_sched_bank.sv \
-	rtl/sched/fy_sched_timing.sv rtl/sched/fy_sched_stage1.sv rtl/sched/fy_sched_dir.sv \
+	rtl/sched/fy_sched_timing.sv rtl/sched/fy_sched_older.sv rtl/sched/fy_sched_stage1.sv rtl/sched/fy_sched_dir.sv \
 	rtl/sched/fy_sched_pick.sv rtl/sched/fy_sched.sv
 UNIT_SCHED_RAND_SEEDS ?= 1 2 3
 UNIT_SCHED_MIX_SEEDS ?= 1 2 3 4 5 6 7 8
