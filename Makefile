@@ -190,6 +190,10 @@ define syn_run
 	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=2_timing
 	@test -s $(SYN_DIR)/$(1).summary || { echo "$(1): no timing summary"; exit 1; }
 	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$(1).start) ))" >> $(SYN_DIR)/$(1).summary
+	@awk '/CPU time: user/ { for (i = 1; i < NF; i++) if ($$i == "user") cpu = $$(i + 1) } \
+	  END { if (cpu == "") { print "synthesis CPU time missing" > "/dev/stderr"; exit 1 } \
+	    printf "synthesis CPU time (s): %d\n", cpu }' \
+	  $(SYN_DIR)/logs/asap7/$(1)/base/1_2_yosys.log >> $(SYN_DIR)/$(1).summary
 	@cat $(SYN_DIR)/$(1).summary
 	@awk -F': ' '/^cells:/ { cells = ($$2 ~ /^[0-9]+$$/ && $$2 > 0) } \
 	  /^area/ { area = ($$2 ~ /^[0-9.]+$$/ && $$2 > 0) } \

@@ -160,7 +160,7 @@ Budgets
      - medium
      - Stage one registers each bank's oldest eligible hit and miss, so stage
        two is a 16-way pick.
-     - ``make synth-unit UNIT=fy_sched`` (stage two alone has positive slack, see the README)
+     - ``make synth`` (stage two inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched``
    * - R16
      - A real-time read of N beats ends at least N-1 cycles after its first
        beat, so a 256-beat read cannot meet 300 cycles.
@@ -293,4 +293,4 @@ reset-crossing rule, and the change was reviewed again with the same brief.
      - The rewrite happens in the next cycle from the registered command, a
        column command requires an open bank, tRAS and tRP cover a stale miss
        winner, and the urgent-class split moves into stage one.
-     - ``make synth-unit UNIT=fy_sched`` (negative slack on input-to-output paths only, see the README)
+     - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README)

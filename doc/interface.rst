@@ -651,8 +651,11 @@ after it reaches the controller clock.
 
 A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
-left. An urgent entry is served ahead of row hits and of the write-drain
-watermarks. A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
+left. Urgency passes to every older queued entry that the urgent entry must
+wait for (a write to the same address, for example), one level per cycle, so
+a write of a port over budget that blocks an urgent read is issued ahead of
+older writes. An urgent entry is served ahead of row hits and of the
+write-drain watermarks. A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
 cycles turns the channel to writes until one write is issued or a row opened
 for an urgent read waits for its column command. A row opened for an urgent
 entry stays open until that entry's column command, unless a refresh at its

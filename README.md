@@ -111,8 +111,10 @@ stated.
 | Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 32 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1488 ps, fy_regs 907 ps | `make synth-unit` |
-| Scheduler of one channel after synthesis | no negative slack | -178.7 ps on input-to-output paths, +1,082 ps register to register, 55,539 cells, 6,770 µm² | `make synth-unit UNIT=fy_sched` |
-| Whole variants after synthesis | no negative slack | not finished, see the known issues | `make synth` |
+| P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
+| P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
+| Run time of a whole variant | well under an hour on one machine | P4 72 min wall, 41.5 CPU-minutes in synthesis; P3RT 69 min wall, 35.5 CPU-minutes (see the known issues) | `make synth` |
+| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | -241.0 ps on 153 input-to-register endpoints, +441.8 ps register to register; 63,434 cells, 7,518 µm², 6.5 CPU-minutes | `make synth-unit UNIT=fy_sched` |
 | Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (1,230 cells, setup slack 947 ps slow and 1118 ps fast, hold 4.5 ps); see the known issues for the others | `make pnr` |
 
 ## Known issues
@@ -120,20 +122,21 @@ stated.
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- `make synth` has not finished for either variant yet. The variant tops
-  synthesize each channel's first scheduler stage on its own, and abc spends
-  about 20 to 35 minutes on each, so there is no whole-variant cell count or
-  slack, and the path from the status delivery check in fy_regs into the
-  clock-stop request of fy_fsw is not yet timed across the two units.
-- `make synth-unit UNIT=fy_sched` ends at -178.7 ps on 21 endpoints after two
-  restructures. Every failing path runs from an input port to an output port
-  (`ref_bank_i` through the refresh lock and the column pick to
-  `tag_idx_o`), under the unit budget of 30% of the cycle outside the unit on
-  each side. Register-to-register slack is +1,082 ps. In the variants these
-  inputs come from fy_refresh and fy_regs registers through a few gates.
-- `make synth-unit UNIT=fy_sched` takes about 21 CPU-minutes, almost all of
-  it in abc on stage one (about 75,000 generic gates, mostly the 48-by-48
-  reductions), which is more than the few minutes the scheduler should take.
+- `make synth` runs 69 to 72 minutes per variant on a machine shared with
+  other builds (load 10 to 30 on eight cores), with 35.5 and 41.5 CPU-minutes
+  in synthesis, so "well under an hour" is missed after two attempts. Each
+  scheduler stage-one reduction is its own module now, which brought stage
+  one from 20 to 35 minutes of abc down to about two. What remains is
+  spread over the uniquified instances: the four ports and two channels are
+  each synthesized separately, so sharing one module per unit would be the
+  next step.
+- `make synth-unit UNIT=fy_sched` ends at -241.0 ps on 153 endpoints after
+  two restructures. Every failing path starts at `ref_bank_i` and runs
+  through the refresh lock, the column and row picks into the bank timers,
+  under the unit budget of 30% of the cycle outside the unit. Register to
+  register the unit has +441.8 ps. In both variants the worst cclk path runs
+  from a fy_refresh register into the same bank timers and meets timing with
+  +306.1 ps (P3RT) and +344.6 ps (P4).
 - `make pnr`: fy_refresh passes. fy_qos and fy_rdret stop at I/O placement,
   because their pin counts (5,168 and 2,687) need a larger die perimeter than
   the common utilization of 40% gives. fy_fsw stops in clock tree synthesis
