@@ -9,6 +9,7 @@ module fy_tb_clkgen (
   localparam logic [1:0] BootSp = 2'd2;
 
   int unsigned lock_ns = 200;  // request to acknowledge of a rate change
+  int unsigned restart_ns = 0;  // wake_o to cclk running after a stop
   bit gate_in_lock = 1'b0;  // hold cclk low while locking
   bit lock_gated = 1'b0;
   int unsigned changes = 0;  // rate changes completed
@@ -35,8 +36,13 @@ module fy_tb_clkgen (
     lock_ns = ns;
   endtask
 
+  task automatic set_restart_ns(int ns);
+    restart_ns = ns;
+  endtask
+
   initial begin
     void'($value$plusargs("clk_lock_ns=%d", lock_ns));
+    void'($value$plusargs("clk_restart_ns=%d", restart_ns));
     gate_in_lock = $test$plusargs("clk_gate_lock");
   end
 
@@ -73,6 +79,16 @@ module fy_tb_clkgen (
           clk_if.running = 1'b0;
           stops++;
           wait (clk_if.wake === 1'b1);
+
+          // A real generator needs a relock or a gate sequence before the
+          // clock runs again. It restarts only if wake_o is still high then.
+          while (restart_ns > 0) begin
+            // verilator lint_off ZERODLY
+            #(real'(restart_ns) * 1ns);
+            // verilator lint_on ZERODLY
+            if (clk_if.wake === 1'b1) break;
+            wait (clk_if.wake === 1'b1);
+          end
           clk_if.running = 1'b1;
         end
       end

@@ -46,6 +46,7 @@ class fy_tb_env;
   time init_timeout = 200us;
   bit check_init_ready = 1;  // off only against the behavioural stand-in, which has no PHY side
   time time_limit = 20ms;
+  int clk_restart_ns = -1;  // clock generator restart delay from its next request, -1 keeps it
 
   // INITIALIZATION WINDOWS FOR THE READY CHECK
   time ctrl_reset_start;

@@ -17,4 +17,5 @@ package fy_tb_pkg;
   `include "fy_tests_reset.svh"
   `include "fy_tests_feature.svh"
   `include "fy_tests_p3rt.svh"
+  `include "fy_tests_share.svh"
 endpackage

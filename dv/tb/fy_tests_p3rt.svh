@@ -152,6 +152,7 @@ class fy_test_rt extends fy_test_perf;
   // DISPLAY PORT SETTINGS
   int unsigned rt_deadline = 6;
   int unsigned urgency_thresh = 8;
+  int unsigned queue_wait = 1024;
   int unsigned rt_limit = 32;
   int unsigned rt_reserve = 8;
 
@@ -161,10 +162,12 @@ class fy_test_rt extends fy_test_perf;
   logic [AXI_ADDR_W-1:0] rt_pages[$];  // pages the real-time port reads
   int unsigned read_pct[MAX_PORTS];  // of the general streams
 
-  // +rt_thresh overrides URGENCY.THRESH, to see a test fail without urgency.
+  // +rt_thresh and +rt_queue_wait override URGENCY.THRESH and
+  // URGENCY.QUEUE_WAIT, to see a test fail without urgency.
   function new(fy_tb_env env);
     super.new(env);
     void'($value$plusargs("rt_thresh=%d", urgency_thresh));
+    void'($value$plusargs("rt_queue_wait=%d", queue_wait));
   endfunction
 
   function bit is_p3rt();
@@ -172,7 +175,7 @@ class fy_test_rt extends fy_test_perf;
   endfunction
 
   task program_display();
-    env.reg_write(REG_URGENCY, {16'd1024, 8'h0, 8'(urgency_thresh)});
+    env.reg_write(REG_URGENCY, {16'(queue_wait), 8'h0, 8'(urgency_thresh)});
     env.reg_write(REG_PAGE, {18'h0, 6'(rt_reserve), 8'h0});
     env.reg_write(RegRtLimit, 32'(rt_limit));
   endtask
@@ -620,6 +623,220 @@ class fy_test_rt_behind_write extends fy_test_rt;
   endtask
 endclass
 
+// URGENCY PASSED TO THE WRITE THAT BLOCKS A REAL-TIME READ
+// Each case works on one channel. Port 0 first fills 24 blocks in 24 rows of
+// one bank, and once their WRs are out, reads them back. These reads are row
+// misses of one bank, served about one per tRAS plus tRP, so the oldest read
+// of the queue is one of them for some 400 cycles, and the channel stays in
+// the read phase with reads eligible and few writes. Port 1 has QOS_RATE
+// 1/256 token per cycle and QOS_BURST 1, and first writes two blocks on the
+// other channel, so it is over budget for the rest of the case. It then
+// writes twelve blocks in twelve rows of a second bank and the block A in
+// another row of that bank. Case 0 writes A alone, and case 3 writes A
+// twice. Once the B of A is seen, the real-time port reads A.
+// The read can only pass once A is written, and oldest-first service of the
+// second bank would write A after twelve row misses, so the read meets the
+// limit only when its urgency passes to the write of A. A case counts as
+// reached when, at the AR handshake of the real-time read, the WR of A and
+// of every older write of port 1 is still to come and at least eight reads
+// of port 0 have no RD yet. With +rt_thresh=0 +rt_queue_wait=0 no entry
+// becomes urgent, and every case must fail on its latency.
+class fy_test_rt_inherit extends fy_test_rt;
+  localparam int HotReads = 24;
+  localparam int OlderWrites = 12;
+  localparam int MinPendingReads = 8;
+  int cases = 4;
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 100;
+    void'($value$plusargs("rt_cases=%d", cases));
+  endfunction
+
+  // Waits until every block of blocks shows a WR, or reports it.
+  task wait_written(string what, logic [AXI_ADDR_W-1:0] blocks[$], time limit);
+    time started;
+    int unsigned missing;
+    started = $time;
+    do begin
+      #100ns;
+      missing = 0;
+      foreach (blocks[k]) if (watch.wr_count(blocks[k]) == 0) missing++;
+    end while (missing > 0 && $time - started < limit);
+    if (missing > 0) begin
+      fy_tb_log::error("rt-inherit", $sformatf(
+                       "%s: %0d blocks without WR after %0t", what, missing, limit));
+    end
+  endtask
+
+  function int unsigned rd_pending_at(logic [AXI_ADDR_W-1:0] blocks[$], time t);
+    int unsigned count;
+    count = 0;
+    foreach (blocks[k]) begin
+      logic [BURST_ADDR_W-1:0] block;
+      bit seen;
+      block = blocks[k][AXI_ADDR_W-1:BURST_OFFSET_W];
+      seen  = 0;
+      if (watch.rd_times.exists(block)) begin
+        foreach (watch.rd_times[block][n]) if (watch.rd_times[block][n] <= t) seen = 1;
+      end
+      if (!seen) count++;
+    end
+    return count;
+  endfunction
+
+  // Blocks with no WR up to t. The WRs of the older writes may still be
+  // to come when the case ends.
+  function int unsigned wr_pending_at(logic [AXI_ADDR_W-1:0] blocks[$], time t);
+    int unsigned count;
+    longint first;
+    count = 0;
+    foreach (blocks[k]) begin
+      first = watch.first_wr_after(blocks[k], 0);
+      if (first < 0 || first > longint'(t)) count++;
+    end
+    return count;
+  endfunction
+
+  virtual task body();
+    logic [AXI_ADDR_W-1:0] hot[$];
+    logic [AXI_ADDR_W-1:0] older[$];
+    logic [AXI_ADDR_W-1:0] addr;
+    fy_axi_txn reads[$];
+    fy_axi_txn writes[$];
+    fy_axi_txn write_txn;
+    fy_axi_txn read_txn;
+    fy_axi_txn txn;
+    int unsigned reached;
+    int unsigned hot_pending;
+    int unsigned older_pending;
+    int unsigned older_count;
+    int channel;
+    int hot_group;
+    int hot_bank;
+    real cycles;
+    real worst;
+    longint wr_at;
+    time started;
+
+    if (!is_p3rt()) begin
+      fy_tb_log::error("rt-inherit", "needs the real-time port of P3RT");
+      return;
+    end
+    env.bringup();
+    start_monitor();
+    ensure_sp0();
+    watch = new(env);
+    watch.run();
+    program_display();
+    saturate_ports();
+    set_port_reg(1, REG_QOS_RATE, 32'h0001);
+    set_port_reg(1, REG_QOS_BURST, 32'h0001);
+    figure("rt-inherit", $sformatf(
+           "URGENCY.THRESH %0d, URGENCY.QUEUE_WAIT %0d, ARUSER %0d", urgency_thresh, queue_wait,
+           rt_deadline));
+
+    reached = 0;
+    worst = 0;
+    for (int k = 0; k < cases; k++) begin
+      channel = k % 2;
+      hot_group = $urandom % 4;
+      hot_bank = $urandom % 4;
+      older_count = (k == 0) ? 0 : OlderWrites;
+      hot.delete();
+      older.delete();
+      reads.delete();
+      writes.delete();
+
+      // Rows of one bank filled, then read back by port 0
+      for (int j = 0; j < HotReads; j++) begin
+        addr = {16'(32'h0400 + 64 * k + j), 2'(hot_bank), 5'($urandom), 1'(channel),
+                2'(hot_group), 1'($urandom), 5'h0};
+        hot.push_back(addr);
+        watch.watch(addr);
+        env.write_block(0, addr, fy_random_data(), 6'h24, 0);
+        writes.push_back(env.last_txn);
+      end
+      foreach (writes[j]) env.master[0].wait_done(writes[j]);
+      wait_written($sformatf("case %0d fill", k), hot, 40us);
+      writes.delete();
+      foreach (hot[j]) begin
+        env.read_block(0, hot[j], txn, AXI_ID_W'(6'h28 + j % 4), 0);
+        reads.push_back(txn);
+      end
+      started = $time;
+      while (!reads[$].addr_done && $time - started < 10us) @(negedge env.axi_vif[0].aclk);
+      wait_cycles(40);
+
+      // Two writes on the other channel spend the tokens of port 1, then the
+      // older writes and the write of A, all in the next bank group
+      for (int j = 0; j < 2; j++) begin
+        addr = {16'(32'h0700 + 2 * k + j), 2'(hot_bank), 5'($urandom), 1'(1 - channel),
+                2'(hot_group), 1'($urandom), 5'h0};
+        env.write_block(1, addr, fy_random_data(), 6'h2B, 0);
+        writes.push_back(env.last_txn);
+      end
+      for (int j = 0; j <= older_count; j++) begin
+        addr = {16'(32'h0600 + 16 * k + j), 2'(hot_bank), 5'($urandom), 1'(channel),
+                2'(hot_group + 1), 1'($urandom), 5'h0};
+        watch.watch(addr);
+        if (j < older_count) older.push_back(addr);
+        if (j == older_count && k % 4 == 3) begin
+          env.write_block(1, addr, fy_random_data(), 6'h2C, 0);
+          writes.push_back(env.last_txn);
+        end
+        env.write_block(1, addr, fy_random_data(), 6'h2C, 0);
+        writes.push_back(env.last_txn);
+      end
+      write_txn = writes[$];
+      env.master[1].wait_done(write_txn);
+
+      // Real-time read of A
+      read_txn = rt_read(addr & ~32'hFFF, 1, 6'h2D);
+      read_txn.addr = addr;
+      env.master[RtPort].submit(read_txn, 1);
+      env.master[RtPort].wait_done(read_txn);
+      foreach (reads[j]) env.master[0].wait_done(reads[j]);
+      foreach (writes[j]) env.master[1].wait_done(writes[j]);
+
+      // Situation at the AR handshake, latency and data
+      cycles = latency_cycles(read_txn);
+      if (cycles > worst) worst = cycles;
+      wr_at = watch.first_wr_after(addr, 0);
+      hot_pending = rd_pending_at(hot, read_txn.t_addr);
+      older_pending = wr_pending_at(older, read_txn.t_addr);
+      figure("rt-inherit", $sformatf(
+             "case %0d: channel %0d, %0d reads of port 0 and %0d of %0d older writes of port 1 pending at the AR, WR of A %0.1f cycles after the AR, latency %0.1f cycles (limit %0.0f)",
+             k, channel, hot_pending, older_pending, older_count,
+             real'(wr_at - longint'(read_txn.t_addr)) / (CclkPeriodNs[0] * 1000.0), cycles,
+             LatencyLimit));
+      if (wr_at > longint'(read_txn.t_addr) && hot_pending >= MinPendingReads &&
+          older_pending == older_count) begin
+        reached++;
+      end else begin
+        fy_tb_log::error("rt-inherit", $sformatf(
+                         "case %0d not reached: WR of A at %0d, AR at %0t, %0d reads and %0d of %0d older writes pending",
+                         k, wr_at, read_txn.t_addr, hot_pending, older_pending, older_count));
+      end
+      if (read_txn.rresp[0] != RESP_OKAY || read_txn.rdata[0] !== write_txn.wdata[0]) begin
+        fy_tb_log::error("rt-inherit", $sformatf(
+                         "case %0d: RRESP %0d, data %s", k, read_txn.rresp[0],
+                         read_txn.rdata[0] === write_txn.wdata[0] ? "as written" : "not the write's"));
+      end
+      if (cycles > LatencyLimit) begin
+        fy_tb_log::error("rt-inherit", $sformatf(
+                         "case %0d: real-time read behind a write took %0.1f cycles (limit %0.0f), AR at %0t",
+                         k, cycles, LatencyLimit, read_txn.t_addr));
+      end
+      wait_written($sformatf("case %0d older writes", k), older, 40us);
+      #(fy_urand_range(200, 800) * 1ns);
+    end
+    figure("rt-inherit", $sformatf(
+           "%0d cases, %0d reached, worst latency %0.1f cycles (limit %0.0f)", cases, reached,
+           worst, LatencyLimit));
+  endtask
+endclass
+
 // PREFETCH WATERMARK BEFORE A SWITCH
 // RT_PREFETCH.WATERMARK is 0x80 and TIMEOUT 3000 cycles. Four switches:
 //   port busy and level low for 1500 cycles, then at the watermark: SRE must
@@ -866,147 +1083,769 @@ class fy_test_ctrl_reset_writes extends fy_test_rt;
   endtask
 endclass
 
-// PORT TRAFFIC WHILE CCLK IS STOPPED IN SELF-REFRESH
-// SR_IDLE is 1500 cycles. Once both channels are in self-refresh and the
-// clock generator has stopped cclk, every port is offered a read of a block
-// written before, and every general port a write. wake_o must rise, cclk
-// must run again, both channels must leave self-refresh, and the reads and
-// writes must complete with the right data.
-class fy_test_clkstop_traffic extends fy_test_rt;
-  int rounds = 2;
+// HANDSHAKES WHILE CCLK IS STOPPED
+// Every aclk edge of every port is sorted by the state of the clock
+// generator at that edge. Handshakes are taken from the flags the interface
+// registers at the edge, read at the falling edge after it as the agents
+// read them. VALIDs driven by the agents are sampled at the rising edge.
+class fy_clkstop_watch;
+  fy_tb_env env;
+
+  // STOP INTERVALS
+  realtime stop_start[$];
+  realtime stop_end[$];  // 0 while the stop lasts
+
+  // COUNTS WITH CCLK STOPPED, SINCE THE LAST CLEAR
+  int unsigned aw[MAX_PORTS];
+  int unsigned w[MAX_PORTS];
+  int unsigned ar[MAX_PORTS];
+  int unsigned b[MAX_PORTS];
+  int unsigned r[MAX_PORTS];
+  int unsigned response_shown[MAX_PORTS];  // cycles with BVALID or RVALID high
+  realtime release_at[MAX_PORTS];  // aresetn rose with cclk stopped, 0 if not
+  int unsigned after_release[MAX_PORTS];  // handshakes from that release to the restart
+
+  // WAKE
+  realtime first_valid_at;  // first edge with a VALID
+  realtime wake_at;  // first rise of wake_o
+  realtime wake_fell_at;
+  int unsigned wake_drops;  // falls of wake_o after wake_at, cclk still stopped
+
+  function new(fy_tb_env env);
+    this.env = env;
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (aw[p]) begin
+      aw[p] = 0;
+      w[p] = 0;
+      ar[p] = 0;
+      b[p] = 0;
+      r[p] = 0;
+      response_shown[p] = 0;
+      release_at[p] = 0;
+      after_release[p] = 0;
+    end
+    first_valid_at = 0;
+    wake_at = 0;
+    wake_fell_at = 0;
+    wake_drops = 0;
+  endfunction
+
+  function bit stopped_at(realtime t);
+    for (int k = stop_start.size() - 1; k >= 0; k--) begin
+      if (t >= stop_start[k] && (stop_end[k] == 0 || t < stop_end[k])) return 1;
+      if (stop_end[k] != 0 && t >= stop_end[k]) return 0;
+    end
+    return 0;
+  endfunction
+
+  function bit stopped_now();
+    return stop_end.size() > 0 && stop_end[$] == 0;
+  endfunction
+
+  function realtime last_restart();
+    return (stop_end.size() > 0) ? stop_end[$] : 0;
+  endfunction
+
+  function int unsigned handshakes(int port);
+    return aw[port] + w[port] + ar[port] + b[port] + r[port];
+  endfunction
+
+  function void port_edge(int port);
+    virtual fy_axi_if vif;
+    realtime t;
+    int unsigned taken;
+    vif = env.axi_vif[port];
+    t = vif.edge_time_q;
+    if (!stopped_at(t)) return;
+    if (vif.aw_fire === 1'b1) aw[port]++;
+    if (vif.w_fire === 1'b1) w[port]++;
+    if (vif.ar_fire === 1'b1) ar[port]++;
+    if (vif.b_fire === 1'b1) b[port]++;
+    if (vif.r_fire === 1'b1) r[port]++;
+    taken = int'(vif.aw_fire === 1'b1) + int'(vif.w_fire === 1'b1) + int'(vif.ar_fire === 1'b1) +
+        int'(vif.b_fire === 1'b1) + int'(vif.r_fire === 1'b1);
+    if (release_at[port] != 0 && t > release_at[port]) after_release[port] += taken;
+    if (vif.bvalid === 1'b1 || vif.rvalid === 1'b1) response_shown[port]++;
+  endfunction
+
+  function void valid_edge(int port);
+    virtual fy_axi_if vif;
+    vif = env.axi_vif[port];
+    if (first_valid_at != 0 || !stopped_now() || vif.aresetn !== 1'b1) return;
+    if (vif.awvalid === 1'b1 || vif.wvalid === 1'b1 || vif.arvalid === 1'b1) begin
+      first_valid_at = $realtime;
+    end
+  endfunction
+
+  task run();
+    fork
+      forever begin
+        @(negedge env.clk_vif.running);
+        stop_start.push_back($realtime);
+        stop_end.push_back(0);
+      end
+      forever begin
+        @(posedge env.clk_vif.running);
+        if (stopped_now()) stop_end[$] = $realtime;
+      end
+      forever begin
+        @(posedge env.clk_vif.wake);
+        if (stopped_now() && wake_at == 0) wake_at = $realtime;
+      end
+      forever begin
+        @(negedge env.clk_vif.wake);
+        if (stopped_now() && wake_at != 0) begin
+          wake_drops++;
+          if (wake_fell_at == 0) wake_fell_at = $realtime;
+        end
+      end
+    join_none
+    for (int port = 0; port < env.num_ports; port++) begin
+      automatic int p = port;
+      fork
+        forever begin
+          @(negedge env.axi_vif[p].aclk);
+          port_edge(p);
+        end
+        forever begin
+          @(posedge env.axi_vif[p].aclk);
+          valid_edge(p);
+        end
+        forever begin
+          @(posedge env.axi_vif[p].aresetn);
+          if (stopped_now()) release_at[p] = $realtime;
+        end
+      join_none
+    end
+  endtask
+endclass
+
+// Frame of the tests that offer port traffic while cclk is stopped in
+// self-refresh. The clock generator restarts cclk restart_ns after wake_o
+// rises, as a relocking PLL would, so the ports take traffic into their
+// buffers with no controller clock for that long. SR_IDLE is 1500 cycles.
+class fy_test_clkstop extends fy_test_rt;
+  localparam logic [31:0] StatusSelfRefresh = 32'h10;
+  localparam logic [AXI_ADDR_W-1:0] ReadBase = 32'h0340_0000;  // two pages filled at the start
+  localparam logic [AXI_ADDR_W-1:0] WriteBase = 32'h0350_0000;  // a page per round and port
+  localparam int RtBeats = 4;
+  localparam time WakeLimit = 4 * 3128ps;  // four aclk cycles
+
+  // The port fronts buffer AR, AW and W in FIFOs of 8 to 16 entries
+  // (Fayal-LPDDRC architecture, Request path), so at least this many of each
+  // are taken with cclk stopped. The specification gives no number.
+  localparam int unsigned MinBuffered = 8;
+
+  int unsigned restart_ns = 2000;
+  fy_clkstop_watch stop_watch;
+  int unsigned srx_before[NUM_CHANNELS];
+  realtime stopped_at;
+  realtime running_at;
+  fy_axi_txn offered[$];  // traffic of the current round
 
   function new(fy_tb_env env);
     super.new(env);
-    min_checked = 8;
+    void'($value$plusargs("clk_restart_ns=%d", restart_ns));
   endfunction
 
-  virtual task body();
-    logic [AXI_ADDR_W-1:0] known[MAX_PORTS];
-    logic [AXI_DATA_W-1:0] known_data[MAX_PORTS];
-    fy_axi_txn reads[MAX_PORTS];
-    fy_axi_txn writes[MAX_PORTS];
-    fy_axi_txn txn;
-    int unsigned srx_before[NUM_CHANNELS];
-    int unsigned taken_stopped;
-    realtime stopped_at;
-    realtime offered_at;
-    realtime wake_at;
-    realtime running_at;
-    time waited;
+  task prepare();
+    env.clk_restart_ns = int'(restart_ns);
     env.bringup();
     start_monitor();
     ensure_sp0();
     if (is_p3rt()) program_display();
-    for (int port = 0; port < env.num_ports; port++) begin
-      known[port] = {16'h0340, 2'(port), 5'(port), 1'(port % 2), 2'(port), 1'b0, 5'h0};
-      known_data[port] = fy_random_data();
-      env.write_block(env.writer(port), known[port], known_data[port], 6'h10);
-    end
+    stop_watch = new(env);
+    stop_watch.run();
+    env.fill(ReadBase, 8192);
     env.reg_write(RegSrIdleCycles, 32'd1500);
+  endtask
 
-    for (int round = 0; round < rounds; round++) begin
-      waited = 0;
-      while (!(env.device[0].self_refresh && env.device[1].self_refresh &&
-               env.clk_vif.running === 1'b0) && waited < 100us) begin
-        #50ns;
-        waited += 50ns;
+  // Both channels in self-refresh and cclk held by the clock generator.
+  task wait_stopped(string name, int round, output bit ok);
+    time waited;
+    waited = 0;
+    while (!(env.device[0].self_refresh && env.device[1].self_refresh &&
+             env.clk_vif.running === 1'b0) && waited < 100us) begin
+      #50ns;
+      waited += 50ns;
+    end
+    ok = env.clk_vif.running === 1'b0 && env.device[0].self_refresh &&
+        env.device[1].self_refresh;
+    if (!ok) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: cclk not stopped in self-refresh within 100 us (self-refresh %0b %0b)",
+                       round, env.device[0].self_refresh, env.device[1].self_refresh));
+      return;
+    end
+    stopped_at = (stop_watch.stop_start.size() > 0) ? stop_watch.stop_start[$] : $realtime;
+    foreach (srx_before[ch]) srx_before[ch] = env.device[ch].n_srx;
+    stop_watch.clear();
+    offered.delete();
+  endtask
+
+  // Pause with cclk stopped and nothing offered, in which wake_o must stay low.
+  task quiet_pause(string name, int round);
+    #(fy_urand_range(100, 500) * 1ns);
+    if (stop_watch.wake_at != 0 || env.clk_vif.running !== 1'b0) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: wake_o rose or cclk ran with no wake source", round));
+    end
+  endtask
+
+  task wait_running(string name, int round, time limit);
+    time waited;
+    waited = 0;
+    while (env.clk_vif.running !== 1'b1 && waited < limit) begin
+      #10ns;
+      waited += 10ns;
+    end
+    running_at = (env.clk_vif.running === 1'b1) ? stop_watch.last_restart() : 0;
+    if (running_at == 0) begin
+      fy_tb_log::error(name, $sformatf("round %0d: cclk did not run within %0t", round, limit));
+    end
+  endtask
+
+  // wake_o rises within four aclk cycles of the first VALID and stays up
+  // until cclk runs.
+  function void check_wake(string name, int round);
+    if (stop_watch.first_valid_at == 0) begin
+      fy_tb_log::error(name, $sformatf("round %0d: no VALID seen with cclk stopped", round));
+    end
+    if (stop_watch.wake_at == 0) begin
+      fy_tb_log::error(name, $sformatf("round %0d: wake_o did not rise with cclk stopped", round));
+      return;
+    end
+    if (stop_watch.first_valid_at != 0 &&
+        stop_watch.wake_at > stop_watch.first_valid_at + WakeLimit) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: wake_o rose %0.1f ns after the first VALID, limit %0.1f ns",
+                       round, (stop_watch.wake_at - stop_watch.first_valid_at) / 1ns,
+                       WakeLimit / 1ns));
+    end
+    if (stop_watch.wake_drops > 0) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: wake_o fell %0d times with cclk stopped, first at %0t",
+                       round, stop_watch.wake_drops, stop_watch.wake_fell_at));
+    end
+    if (running_at != 0 && running_at < stop_watch.wake_at + real'(restart_ns) * 1ns) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: cclk ran %0.1f ns after wake_o, before the restart delay",
+                       round, (running_at - stop_watch.wake_at) / 1ns));
+    end
+  endfunction
+
+  // No response can be formed without cclk, and everything before the stop
+  // was complete.
+  function void check_no_response(string name, int round, int port);
+    if (stop_watch.b[port] + stop_watch.r[port] + stop_watch.response_shown[port] > 0) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: port %0d showed responses with cclk stopped (B %0d, R %0d, cycles with a VALID %0d)",
+                       round, port, stop_watch.b[port], stop_watch.r[port],
+                       stop_watch.response_shown[port]));
+    end
+  endfunction
+
+  function void check_srx(string name, int round);
+    foreach (srx_before[ch]) begin
+      if (env.device[ch].n_srx == srx_before[ch]) begin
+        fy_tb_log::error(name, $sformatf(
+                         "round %0d: channel %0d served traffic without SRX", round, ch));
       end
-      if (env.clk_vif.running !== 1'b0) begin
-        fy_tb_log::error("clkstop-traffic", $sformatf(
-                         "round %0d: cclk not stopped within 100 us (self-refresh %0b %0b)", round,
-                         env.device[0].self_refresh, env.device[1].self_refresh));
+    end
+  endfunction
+
+  // WREADY stays low while no accepted burst has beats left, so every W beat
+  // of a burst comes at an edge after its AW.
+  function void check_write(string name, fy_axi_txn txn);
+    if (txn.aborted) return;
+    if (txn.bresp != RESP_OKAY) begin
+      fy_tb_log::error(name, $sformatf("BRESP %0d: %s", txn.bresp, txn.describe()));
+    end
+    foreach (txn.t_beat[k]) begin
+      if (txn.t_beat[k] <= txn.t_addr) begin
+        fy_tb_log::error(name, $sformatf(
+                         "W beat %0d taken at %0t, not after its AW at %0t: %s", k, txn.t_beat[k],
+                         txn.t_addr, txn.describe()));
         break;
       end
-      stopped_at = $realtime;
-      foreach (srx_before[ch]) srx_before[ch] = env.device[ch].n_srx;
-      #(fy_urand_range(100, 900) * 1ns);
+    end
+  endfunction
+
+  function void check_read(string name, fy_axi_txn txn);
+    if (txn.aborted) return;
+    foreach (txn.rresp[k]) begin
+      if (txn.rresp[k] != RESP_OKAY) begin
+        fy_tb_log::error(name, $sformatf(
+                         "RRESP %0d on beat %0d: %s", txn.rresp[k], k, txn.describe()));
+        break;
+      end
+    end
+  endfunction
+
+  function fy_axi_txn pool_read(int port, int beats, logic [AXI_ID_W-1:0] id);
+    fy_axi_txn txn;
+    txn = new();
+    txn.write = 0;
+    txn.id = id;
+    txn.len = AXI_LEN_W'(beats - 1);
+    txn.addr = ReadBase + 32'($urandom % 2) * 32'h1000 + 32'(fy_urand_range(0, 128 - beats) * 32);
+    txn.user = AXI_USER_W'(env.read_only[port] ? rt_deadline : 0);
+    return txn;
+  endfunction
+
+  // Two-beat write of slot k of the page of round and port.
+  function fy_axi_txn page_write(int round, int port, int k, logic [AXI_ID_W-1:0] id);
+    fy_axi_txn txn;
+    txn = new();
+    txn.write = 1;
+    txn.id = id;
+    txn.len = 1;
+    txn.addr = WriteBase + 32'(round) * 32'h1_0000 + 32'(port) * 32'h1000 + 32'(k) * 64;
+    txn.fill_payload(0);
+    return txn;
+  endfunction
+
+  task submit(int port, fy_axi_txn txn, bit first = 0);
+    env.master[port].submit(txn, first);
+    offered.push_back(txn);
+  endtask
+
+  task wait_offered();
+    foreach (offered[k]) env.master[offered[k].port].wait_done(offered[k]);
+  endtask
+
+  // Every write of the round read back through another port, two beats a
+  // read. The scoreboard compares the data.
+  task read_back(int round);
+    fy_axi_txn reads[$];
+    fy_axi_txn txn;
+    foreach (offered[k]) begin
+      if (!offered[k].write || !offered[k].addr_done) continue;
+      txn = new();
+      txn.write = 0;
+      txn.id = 6'h13;
+      txn.addr = offered[k].addr;
+      txn.len = offered[k].len;
+      env.master[(offered[k].port + 1) % env.num_ports].submit(txn);
+      reads.push_back(txn);
+    end
+    foreach (reads[k]) begin
+      env.master[reads[k].port].wait_done(reads[k]);
+      check_read($sformatf("read-back %0d", round), reads[k]);
+    end
+  endtask
+endclass
+
+// PORT TRAFFIC WHILE CCLK IS STOPPED IN SELF-REFRESH
+// Once both channels are in self-refresh and cclk has stopped, every general
+// port is offered 72 single-beat reads and 40 two-beat writes, more than it
+// may hold outstanding, and the real-time port of P3RT twelve reads of four
+// beats. The ports start at random points within 600 ns. Per port, the
+// handshakes taken with cclk stopped must lie within these limits:
+//   AR and AW: at least MinBuffered, at most 64 and 32,
+//   W: at least MinBuffered, and no more than the beats of the AWs taken,
+//   real-time AR: exactly RT_LIMIT / 4 (32 beats programmed, so 8),
+//   B and R: none, and no BVALID or RVALID either.
+// wake_o must rise, stay up until cclk runs, both channels must leave
+// self-refresh, and every read and write must complete with the right data.
+class fy_test_clkstop_traffic extends fy_test_clkstop;
+  int rounds = 2;
+  int unsigned reads_offered = MAX_READS + 8;
+  int unsigned writes_offered = MAX_WRITES + 8;
+  int unsigned rt_reads_offered = 12;
+  int unsigned ports_started;
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked = 600;
+  endfunction
+
+  task offer(int round, int port);
+    if (env.read_only[port]) begin
+      for (int k = 0; k < int'(rt_reads_offered); k++) begin
+        submit(port, pool_read(port, RtBeats, AXI_ID_W'(k % 4)));
+      end
+    end else begin
+      for (int k = 0; k < int'(writes_offered); k++) begin
+        submit(port, page_write(round, port, k, AXI_ID_W'(k % 4)));
+      end
+      for (int k = 0; k < int'(reads_offered); k++) begin
+        submit(port, pool_read(port, 1, AXI_ID_W'(8 + k % 8)));
+      end
+    end
+    ports_started++;
+  endtask
+
+  function void check_counts(int round, int port);
+    int unsigned expected;
+    string name;
+    name = "clkstop-traffic";
+    check_no_response(name, round, port);
+    if (env.read_only[port]) begin
+      expected = rt_limit / RtBeats;
+      if (expected > rt_reads_offered) expected = rt_reads_offered;
+      if (stop_watch.ar[port] != expected) begin
+        fy_tb_log::error(name, $sformatf(
+                         "round %0d: real-time port took %0d reads of %0d beats with cclk stopped, RT_LIMIT %0d allows exactly %0d",
+                         round, stop_watch.ar[port], RtBeats, rt_limit, expected));
+      end
+      return;
+    end
+    if (stop_watch.ar[port] < MinBuffered || stop_watch.ar[port] > MAX_READS) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: port %0d took %0d AR with cclk stopped, expected %0d to %0d",
+                       round, port, stop_watch.ar[port], MinBuffered, MAX_READS));
+    end
+    if (stop_watch.aw[port] < MinBuffered || stop_watch.aw[port] > MAX_WRITES) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: port %0d took %0d AW with cclk stopped, expected %0d to %0d",
+                       round, port, stop_watch.aw[port], MinBuffered, MAX_WRITES));
+    end
+    if (stop_watch.w[port] < MinBuffered || stop_watch.w[port] > 2 * stop_watch.aw[port]) begin
+      fy_tb_log::error(name, $sformatf(
+                       "round %0d: port %0d took %0d W beats with cclk stopped, expected %0d to %0d (two beats per AW taken)",
+                       round, port, stop_watch.w[port], MinBuffered, 2 * stop_watch.aw[port]));
+    end
+  endfunction
+
+  virtual task body();
+    bit ok;
+    realtime offered_at;
+    string counts;
+    prepare();
+    for (int port = 0; port < env.num_ports; port++) begin
+      env.master[port].max_reads  = MAX_READS + 8;
+      env.master[port].max_writes = MAX_WRITES + 8;
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      wait_stopped("clkstop-traffic", round, ok);
+      if (!ok) break;
+      quiet_pause("clkstop-traffic", round);
 
       // Offered with cclk stopped
       offered_at = $realtime;
+      ports_started = 0;
       for (int port = 0; port < env.num_ports; port++) begin
-        reads[port] = new();
-        reads[port].write = 0;
-        reads[port].id = 6'h11;
-        reads[port].addr = known[(port + 1) % env.num_ports];
-        reads[port].len = 0;
-        reads[port].user = AXI_USER_W'(env.read_only[port] ? rt_deadline : 0);
-        env.master[port].submit(reads[port]);
-        writes[port] = null;
-        if (!env.read_only[port]) begin
-          env.write_block(port, {16'(16'h0350 + round), 2'(port), 5'(port), 1'(port % 2), 2'(port),
-                                 1'b0, 5'h0}, fy_random_data(), 6'h12, 0);
-          writes[port] = env.last_txn;
-        end
+        automatic int p = port;
+        automatic int r = round;
+        automatic int unsigned delay_ns = fy_urand_range(0, 600);
+        fork
+          begin
+            #(delay_ns * 1ns);
+            offer(r, p);
+          end
+        join_none
       end
-      wait_signal_high(1, 10us, wake_at);
-      wait_signal_high(0, 10us, running_at);
-      if (wake_at == 0) begin
-        fy_tb_log::error("clkstop-traffic", $sformatf("round %0d: wake_o did not rise", round));
+      wait_running("clkstop-traffic", round, 20us);
+      if (running_at == 0) break;
+      if (ports_started != env.num_ports) begin
+        fy_tb_log::error("clkstop-traffic", $sformatf(
+                         "round %0d: only %0d ports offered traffic before cclk ran", round,
+                         ports_started));
+        wait (ports_started == env.num_ports);
       end
-      if (env.clk_vif.running !== 1'b1) begin
-        fy_tb_log::error("clkstop-traffic", $sformatf("round %0d: cclk did not restart", round));
-        break;
+      check_wake("clkstop-traffic", round);
+      counts = "";
+      for (int port = 0; port < env.num_ports; port++) begin
+        check_counts(round, port);
+        counts = {
+          counts,
+          $sformatf(
+              " port %0d AW %0d W %0d AR %0d B %0d R %0d;",
+              port,
+              stop_watch.aw[port],
+              stop_watch.w[port],
+              stop_watch.ar[port],
+              stop_watch.b[port],
+              stop_watch.r[port]
+          )
+        };
       end
 
-      for (int port = 0; port < env.num_ports; port++) begin
-        env.master[port].wait_done(reads[port]);
-        if (writes[port] != null) env.master[port].wait_done(writes[port]);
+      wait_offered();
+      foreach (offered[k]) begin
+        if (offered[k].write) check_write("clkstop-traffic", offered[k]);
+        else check_read("clkstop-traffic", offered[k]);
       end
-      taken_stopped = 0;
-      for (int port = 0; port < env.num_ports; port++) begin
-        if (reads[port].t_addr < running_at) taken_stopped++;
-        if (writes[port] != null && writes[port].t_addr < running_at) taken_stopped++;
-        if (reads[port].rresp[0] != RESP_OKAY ||
-            reads[port].rdata[0] !== known_data[(port + 1) % env.num_ports]) begin
-          fy_tb_log::error("clkstop-traffic", $sformatf(
-                           "round %0d: read of port %0d: RRESP %0d, data %s", round, port,
-                           reads[port].rresp[0],
-                           reads[port].rdata[0] === known_data[(port + 1) % env.num_ports] ?
-                           "as written" : "differs"));
-        end
-        if (writes[port] != null && writes[port].bresp != RESP_OKAY) begin
-          fy_tb_log::error("clkstop-traffic", $sformatf(
-                           "round %0d: write of port %0d: BRESP %0d", round, port, writes[port].bresp
-                           ));
-        end
-      end
-      foreach (srx_before[ch]) begin
-        if (env.device[ch].n_srx == srx_before[ch]) begin
-          fy_tb_log::error("clkstop-traffic", $sformatf(
-                           "round %0d: channel %0d served traffic without SRX", round, ch));
-        end
-      end
+      check_srx("clkstop-traffic", round);
       figure("clkstop-traffic", $sformatf(
-             "round %0d: cclk stopped %0.0f ns before the traffic, wake_o %0.0f ns and cclk %0.0f ns after it, %0d address handshakes before cclk ran",
-             round, (offered_at - stopped_at) / 1ns, (wake_at - offered_at) / 1ns,
-             (running_at - offered_at) / 1ns, taken_stopped));
-
-      // Written blocks read back by another port
-      for (int port = 0; port < env.num_ports; port++) begin
-        if (writes[port] == null) continue;
-        env.read_block((port + 1) % 2, writes[port].addr, txn, 6'h13);
-        if (txn.rdata[0] !== writes[port].wdata[0]) begin
-          fy_tb_log::error("clkstop-traffic", $sformatf(
-                           "round %0d: write of port %0d reads back wrong", round, port));
-        end
-      end
+             "round %0d: cclk stopped %0.0f ns before the traffic, wake_o %0.1f ns after the first VALID, cclk ran %0.0f ns after wake_o",
+             round, (offered_at - stopped_at) / 1ns,
+             (stop_watch.wake_at - stop_watch.first_valid_at) / 1ns,
+             (running_at - stop_watch.wake_at) / 1ns));
+      figure("clkstop-traffic", $sformatf("round %0d: handshakes with cclk stopped:%s", round, counts
+             ));
+      read_back(round);
     end
     env.reg_write(RegSrIdleCycles, 32'd0);
   endtask
+endclass
 
-  // Waits for wake_o (which 1) or the clock running (which 0) and returns
-  // the time it was seen.
-  task wait_signal_high(bit which, time limit, output realtime seen_at);
-    time waited;
-    waited = 0;
-    seen_at = 0;
-    while (waited < limit) begin
-      if ((which && env.clk_vif.wake === 1'b1) || (!which && env.clk_vif.running === 1'b1)) begin
-        seen_at = $realtime;
-        return;
+// WRITES IN FLIGHT WITH CCLK STOPPED, A PORT RESET AND APB ACCESSES
+// As clkstop-traffic, with sixteen two-beat writes on every general port
+// (four-beat reads on the real-time port) and a restart delay of 3 us. Once
+// every port has taken four addresses, one port per round is reset for 50
+// to 300 ns and released with cclk still stopped, and STATUS and a QoS
+// register are accessed over APB, during the reset in even rounds and
+// before it in odd ones. The outcome the test checks:
+//   the reset port takes no transfer from its release until cclk has run,
+//     because its controller half can leave reset only with cclk, and its
+//     first write and read, offered at the release, then complete,
+//   the writes of the reset port without B may be written in part, and
+//     while admission stays closed in the four aclk and four cclk cycles
+//     after the reset, at most one request per channel reaches DRAM,
+//   every other port completes its writes with OKAY, read back correctly,
+//   STATUS reads INIT_DONE and SELF_REFRESH at SP0 without PSLVERR, and the
+//     QoS register reads back as written,
+//   wake_o stays up until cclk runs, and both channels leave self-refresh.
+// A last stop is ended by an APB write alone, which must raise wake_o and
+// restart cclk.
+class fy_test_clkstop_reset extends fy_test_clkstop;
+  int unsigned writes_offered = 16;
+  int unsigned rt_reads_offered = 8;
+  int unsigned apb_while_stopped;
+  int unsigned resets_while_stopped;
+  int unsigned victim_written[NUM_CHANNELS];  // requests of the reset port that reached DRAM
+
+  function new(fy_tb_env env);
+    super.new(env);
+    restart_ns = 3000;
+    void'($value$plusargs("clk_restart_ns=%d", restart_ns));
+    min_checked = 200;
+  endfunction
+
+  task apb_access(int round);
+    logic [31:0] status;
+    logic [31:0] value;
+    logic [11:0] offset;
+    bit stopped;
+    stopped = env.clk_vif.running === 1'b0;
+    env.reg_read(REG_STATUS, status);
+    stopped = stopped && env.clk_vif.running === 1'b0;
+    if (stopped && ((status & StatusSelfRefresh) == 0 || (status & STATUS_INIT_DONE) == 0 ||
+                    status[1:0] != 2'd0)) begin
+      fy_tb_log::error("clkstop-reset", $sformatf(
+                       "round %0d: STATUS %08h with cclk stopped in self-refresh at SP0", round,
+                       status));
+    end
+    offset = REG_PORT_BASE + REG_PORT_STRIDE * 12'(round % 2) + REG_STARVE_BOUND;
+    env.reg_write(offset, 32'(200 + round));
+    env.reg_read(offset, value);
+    if (value[15:0] != 16'(200 + round)) begin
+      fy_tb_log::error("clkstop-reset", $sformatf(
+                       "round %0d: STARVE_BOUND of port %0d reads %0d after writing %0d", round,
+                       round % 2, value[15:0], 200 + round));
+    end
+    if (stopped && env.clk_vif.running === 1'b0) apb_while_stopped++;
+  endtask
+
+  // A configuration write is a wake source of its own. What the block does
+  // after the restart is left open, so only the wake, the restart, the
+  // register and a later read are checked.
+  task apb_alone(int round);
+    bit ok;
+    logic [31:0] value;
+    logic [11:0] offset;
+    realtime written_at;
+    fy_axi_txn txn;
+    wait_stopped("clkstop-reset", round, ok);
+    if (!ok) return;
+    quiet_pause("clkstop-reset", round);
+    offset = REG_PORT_BASE + REG_STARVE_BOUND;
+    written_at = $realtime;
+    env.reg_write(offset, 32'd256);
+    wait_running("clkstop-reset", round, 20us);
+    if (running_at == 0) return;
+    if (stop_watch.wake_at == 0 || stop_watch.wake_drops > 0) begin
+      fy_tb_log::error("clkstop-reset", $sformatf(
+                       "APB write with cclk stopped: wake_o rose at %0t and fell %0d times before cclk ran",
+                       stop_watch.wake_at, stop_watch.wake_drops));
+    end
+    env.reg_read(offset, value);
+    if (value[15:0] != 16'd256) begin
+      fy_tb_log::error("clkstop-reset", $sformatf(
+                       "STARVE_BOUND of port 0 reads %0d after writing 256 with cclk stopped",
+                       value[15:0]));
+    end
+    env.read_block(0, ReadBase + 32'h40, txn, 6'h23);
+    check_read("clkstop-reset", txn);
+    figure("clkstop-reset", $sformatf(
+           "APB write alone with cclk stopped: wake_o %0.1f ns after the write began, cclk ran %0.0f ns after wake_o",
+           (stop_watch.wake_at - written_at) / 1ns, (running_at - stop_watch.wake_at) / 1ns));
+  endtask
+
+  // Requests of the reset port written to DRAM. With admission closed
+  // through the four aclk and four cclk cycles after the reset, at most one
+  // more per channel may be admitted.
+  task check_victim_writes(int round, int victim, fy_axi_txn first_write);
+    logic [AXI_ADDR_W-1:0] addr;
+    realtime srx_at;
+    bit closed;
+    int unsigned missing;
+    foreach (victim_written[ch]) victim_written[ch] = 0;
+    missing = 0;
+    foreach (offered[k]) begin
+      if (!offered[k].write || offered[k] == first_write) continue;
+      for (int beat = 0; beat < offered[k].beats(); beat++) begin
+        addr = offered[k].beat_addr(beat);
+        if (offered[k].port != victim) missing += (watch.wr_count(addr) == 0);
+        else if (watch.wr_count(addr) > 0) victim_written[addr[8]]++;
       end
-      #1ns;
-      waited += 1ns;
+    end
+    if (missing > 0) begin
+      fy_tb_log::error("clkstop-reset", $sformatf(
+                       "round %0d: %0d requests of the other ports never reached DRAM", round,
+                       missing));
+    end
+    srx_at = env.device[0].srx_time;
+    if (env.device[1].srx_time < srx_at) srx_at = env.device[1].srx_time;
+    closed = srx_at > running_at + 4.0 * CclkPeriodNs[0] * 1ns;
+    foreach (victim_written[ch]) begin
+      if (closed && victim_written[ch] > 1) begin
+        fy_tb_log::error("clkstop-reset", $sformatf(
+                         "round %0d: %0d requests of port %0d reached channel %0d after its reset with admission closed, at most one may",
+                         round, victim_written[ch], victim, ch));
+      end
+    end
+    if (!closed) begin
+      fy_tb_log::info("clkstop-reset", $sformatf(
+                      "round %0d: SRX within four cycles of the restart, written requests of the reset port not bounded",
+                      round));
+    end
+  endtask
+
+  function int unsigned addresses_taken(int port);
+    return stop_watch.aw[port] + stop_watch.ar[port];
+  endfunction
+
+  virtual task body();
+    bit ok;
+    int victim;
+    time waited;
+    realtime released_at;
+    int unsigned taken_before;
+    fy_axi_txn first_write;
+    fy_axi_txn first_read;
+    string counts;
+    prepare();
+    watch = new(env);
+    watch.run();
+
+    for (int round = 0; round < env.num_ports; round++) begin
+      victim = round;
+      wait_stopped("clkstop-reset", round, ok);
+      if (!ok) break;
+      quiet_pause("clkstop-reset", round);
+
+      // Writes in flight on every port
+      for (int port = 0; port < env.num_ports; port++) begin
+        if (env.read_only[port]) begin
+          for (int k = 0; k < int'(rt_reads_offered); k++) begin
+            submit(port, pool_read(port, RtBeats, AXI_ID_W'(k % 4)));
+          end
+        end else begin
+          for (int k = 0; k < int'(writes_offered); k++) begin
+            submit(port, page_write(round, port, k, AXI_ID_W'(k % 4)));
+            for (int beat = 0; beat < 2; beat++) watch.watch(offered[$].beat_addr(beat));
+          end
+        end
+      end
+      waited = 0;
+      while (waited < 1us) begin
+        ok = 1;
+        for (int port = 0; port < env.num_ports; port++) if (addresses_taken(port) < 4) ok = 0;
+        if (ok) break;
+        #10ns;
+        waited += 10ns;
+      end
+      if (!ok || env.clk_vif.running !== 1'b0) begin
+        fy_tb_log::error("clkstop-reset", $sformatf(
+                         "round %0d: not every port took four addresses with cclk stopped", round));
+      end
+
+      // Port reset and APB accesses
+      if (round % 2 == 1) apb_access(round);
+      taken_before = stop_watch.handshakes(victim);
+      env.axi_vif[victim].aresetn = 1'b0;
+      #(fy_urand_range(50, 300) * 1ns);
+      if (round % 2 == 0) apb_access(round);
+      if (env.clk_vif.running !== 1'b0) begin
+        fy_tb_log::error("clkstop-reset", $sformatf(
+                         "round %0d: cclk ran before the release of port %0d", round, victim));
+      end else begin
+        resets_while_stopped++;
+      end
+      env.axi_vif[victim].aresetn = 1'b1;
+      released_at = $realtime;
+
+      // First access at the release
+      first_write = null;
+      if (!env.read_only[victim]) begin
+        first_write = page_write(round, victim, 32, 6'h21);
+        submit(victim, first_write, 1);
+      end
+      first_read = pool_read(victim, 1, 6'h22);
+      submit(victim, first_read, 1);
+
+      wait_running("clkstop-reset", round, 20us);
+      if (running_at == 0) break;
+      check_wake("clkstop-reset", round);
+      if (stop_watch.after_release[victim] != 0) begin
+        fy_tb_log::error("clkstop-reset", $sformatf(
+                         "round %0d: port %0d took %0d transfers after its release at %0t, before cclk ran at %0t",
+                         round, victim, stop_watch.after_release[victim], released_at,
+                         running_at));
+      end
+      counts = "";
+      for (int port = 0; port < env.num_ports; port++) begin
+        if (port != victim) check_no_response("clkstop-reset", round, port);
+        counts = {
+          counts,
+          $sformatf(
+              " port %0d AW %0d W %0d AR %0d;",
+              port,
+              stop_watch.aw[port],
+              stop_watch.w[port],
+              stop_watch.ar[port]
+          )
+        };
+      end
+
+      wait_offered();
+      foreach (offered[k]) begin
+        if (offered[k].write) check_write("clkstop-reset", offered[k]);
+        else check_read("clkstop-reset", offered[k]);
+      end
+      if ((first_write != null && (first_write.aborted || first_write.t_addr < running_at)) ||
+          first_read.aborted || first_read.t_addr < running_at) begin
+        fy_tb_log::error("clkstop-reset", $sformatf(
+                         "round %0d: first access of port %0d not served after the restart",
+                         round, victim));
+      end
+      check_srx("clkstop-reset", round);
+      figure("clkstop-reset", $sformatf(
+             "round %0d: port %0d reset after %0d of its handshakes with cclk stopped, released %0.0f ns before cclk ran, transfers after the release %0d, APB %s the reset",
+             round, victim, taken_before, (running_at - released_at) / 1ns,
+             stop_watch.after_release[victim], round % 2 == 0 ? "during" : "before"));
+      figure("clkstop-reset", $sformatf("round %0d: handshakes with cclk stopped:%s", round, counts));
+      read_back(round);
+      check_victim_writes(round, victim, first_write);
+      figure("clkstop-reset", $sformatf(
+             "round %0d: requests of port %0d written after its reset: %0d on channel 0, %0d on channel 1",
+             round, victim, victim_written[0], victim_written[1]));
+    end
+    apb_alone(env.num_ports);
+    env.reg_write(RegSrIdleCycles, 32'd0);
+
+    figure("clkstop-reset", $sformatf(
+           "%0d port resets released and %0d APB sequences done with cclk stopped, in %0d rounds",
+           resets_while_stopped, apb_while_stopped, env.num_ports));
+    if (resets_while_stopped != env.num_ports || apb_while_stopped != env.num_ports) begin
+      fy_tb_log::error("clkstop-reset", "not every round had its reset and APB access with cclk stopped");
     end
   endtask
 endclass
@@ -1098,9 +1937,11 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
   fy_test_rt_latency rt_latency;
   fy_test_rt_budget rt_budget;
   fy_test_rt_behind_write rt_behind_write;
+  fy_test_rt_inherit rt_inherit;
   fy_test_rt_watermark rt_watermark;
   fy_test_ctrl_reset_writes ctrl_reset_writes;
   fy_test_clkstop_traffic clkstop_traffic;
+  fy_test_clkstop_reset clkstop_reset;
   fy_test_pd_race pd_race;
   case (name)
     "rt-latency": begin
@@ -1115,6 +1956,10 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
       rt_behind_write = new(env);
       return rt_behind_write;
     end
+    "rt-inherit": begin
+      rt_inherit = new(env);
+      return rt_inherit;
+    end
     "rt-watermark": begin
       rt_watermark = new(env);
       return rt_watermark;
@@ -1127,10 +1972,14 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
       clkstop_traffic = new(env);
       return clkstop_traffic;
     end
+    "clkstop-reset": begin
+      clkstop_reset = new(env);
+      return clkstop_reset;
+    end
     "pd-race": begin
       pd_race = new(env);
       return pd_race;
     end
-    default: return null;
+    default: return fy_make_share_test(name, env);
   endcase
 endfunction

@@ -371,6 +371,14 @@ module tb_top;
     env.build();
     if ($test$plusargs("stand_in")) env.check_init_ready = 0;
 
+    // Restart delay chosen by the test, taken at each clock request
+    fork
+      forever begin
+        @(posedge clk_if.req);
+        if (env.clk_restart_ns >= 0) u_clkgen.set_restart_ns(env.clk_restart_ns);
+      end
+    join_none
+
     test = fy_make_test(test_name, env);
     if (test == null) begin
       $display("FAIL top-%s seed=%0d: no such test", test_name, seed);

@@ -106,6 +106,7 @@ stated.
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.6% (worst window) | `make top-isolation` |
 | Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R | at most 300 cycles | worst 72, 99th percentile 68, mean 50.2 over 598 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats (P3RT) | at most 300 cycles | worst 71 (14 beats) | `make top-p3rt-rt-budget` |
+| Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 34 to 46 cycles over 4 cases | `make top-p3rt-rt-inherit` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 31 worst, 19.5 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 20 worst, 15.4 mean over 12 switches | `make top-switch` |
 | Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 32 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
@@ -158,14 +159,23 @@ yet built, with its reason.
 - The specification does not say what sets `INT_STATUS.CMD_REFUSED` when a
   `CMD` write is refused with `PSLVERR`. `make top-apb-errors` prints the
   value and does not check it.
-- `make top-p3rt-rt-behind-write` also passes with the urgency threshold at
-  zero, because the direction turns once the oldest read waits on a write, so
-  it cannot show that urgency passes to the blocking write.
-- `make top-clkstop-traffic` sees only one or two address handshakes while
-  cclk is stopped, because the clock generator model restarts cclk within
-  2 ns of `wake_o`.
-- No share or isolation check runs on P3RT. The reference model counts the
-  real-time port's bytes, and `make top-p3rt-rt-latency` reports its share.
+- `make top-p3rt-rt-isolation` and `make top-p3rt-share` fail (listed in
+  KNOWN_FAILS). With every real-time read urgent (ARUSER 6, URGENCY.THRESH 8)
+  and RT_LIMIT at 32 beats, the real-time port takes about 0.75 requests per
+  cycle of channel 0, and a general port programmed to 25% gets about 1% of
+  its share. In `share` the two general ports reach 0.47 and 0.94 of their
+  rates while each channel is idle 47% of the time. The specification admits
+  urgent real-time requests ahead of every budget, so RT_LIMIT over the
+  read latency is the only bound, and the forced precharges of urgent misses
+  leave the channel idle with about 40 general requests waiting. With
+  RT_LIMIT of 8 or 16 beats both checks pass (`make top-p3rt-rt-isolation-limit8`,
+  `make top-p3rt-share-limit16`). Whether the share targets of the
+  requirements hold with a saturating real-time port is left to the
+  specification.
+- The number of address and data handshakes a port takes while cclk is
+  stopped is not in the specification. `make top-clkstop-traffic` checks at
+  least 8 of each (the smallest request FIFO of the architecture) and sees
+  16 AR, 16 AW and 8 W beats per general port.
 - With programmed rates that add up to more than a channel, the weights
   decide among ports within budget, and a 25% port with weight 1 against
   aggressors of weight 8 got a quarter of its share in a unit probe.
