@@ -291,6 +291,7 @@ reset-crossing rule, and the change was reviewed again with the same brief.
        about eight logic levels, 3.3 to 3.9 ns in all.
      - medium
      - The rewrite happens in the next cycle from the registered command, a
-       column command requires an open bank, tRAS and tRP cover a stale miss
-       winner, and the urgent-class split moves into stage one.
-     - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README)
+       column command requires an open bank, a PRE waits at least three
+       cycles after its ACT whatever tRAS is so no stale miss winner closes
+       a fresh row, and the urgent-class split moves into stage one.
+     - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README), ``make top-stress`` (seed 5 draws tRAS of 1 and 2)

@@ -595,6 +595,8 @@ Further rules:
 - PREAB counts as a PRE of every open bank for tRAS, tRTP and tWR. A PRE
   counts for tRP before a REFab, and a REFpb counts for tRFCpb before a
   REFab.
+- A PRE or PREAB comes at least three cycles after the ACT of its bank, also
+  when tRAS is programmed to 1 or 2.
 - The two slots of one cycle never address the same bank. PREAB, REFab, MRW,
   PDE, PDX, SRE and SRX are issued only in a cycle with no column command.
 - In power-down only PDX is issued, and in self-refresh only SRX (besides the

@@ -61,9 +61,15 @@ module fy_sched_bank
       col_load = timer_load(timing_i.t_rcd);
     end
 
+    // Stage-one winners lag a row command by two cycles, so a PRE after an
+    // ACT waits for fresh winners even when tRAS is shorter. A stale miss
+    // winner would close the row again before its hits are seen.
     pre_load = '0;
     if (act_i) begin
       pre_load = timer_load(timing_i.t_ras);
+      if (pre_load < TIMER_W'(ACT_TO_PRE_MIN - 1)) begin
+        pre_load = TIMER_W'(ACT_TO_PRE_MIN - 1);
+      end
     end else if (rd_i) begin
       pre_load = timer_load(timing_i.t_rtp);
     end else if (wr_i) begin

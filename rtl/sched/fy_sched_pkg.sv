@@ -6,6 +6,7 @@ package fy_sched_pkg;
   localparam int unsigned IDLE_W = 8;
   localparam int unsigned FAW_SLOTS = 4;
   localparam int unsigned NUM_BG = 1 << BG_W;
+  localparam int unsigned ACT_TO_PRE_MIN = 3;  // cycles, covers the stage-one lag
 
   // STAGE ONE RESULTS
   // Per-bank summary of the registered winner vectors. Entry fields are read
