@@ -219,9 +219,11 @@ pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 pnr-%:
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/$*.signoff
+	@date +%s > $(SYN_DIR)/$*.pnr_start
 	$(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" finish
 	FY_SUMMARY=$(abspath $(SYN_DIR)/$*.signoff) $(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" \
 	  run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=7_signoff
 	@test -s $(SYN_DIR)/$*.signoff || { echo "$*: no signoff summary"; exit 1; }
+	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$*.pnr_start) ))" >> $(SYN_DIR)/$*.signoff
 	@cat $(SYN_DIR)/$*.signoff
 	@grep -qx 'result: PASS' $(SYN_DIR)/$*.signoff

@@ -57,3 +57,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
+# A unit gets its die sized from its pin count where that is the larger, and
+# a larger buffer budget and a margin for hold repair.
+ifeq ($(filter fy_lpddrc_%,$(FY_TOP)),)
+export PRE_FLOORPLAN_TCL = $(FY_ROOT)/syn/floorplan.tcl
+export PRE_CTS_TCL = $(FY_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(FY_ROOT)/syn/repair.tcl
+# Hold is repaired on estimated parasitics, so a margin is kept for the
+# extracted ones.
+export HOLD_SLACK_MARGIN = 10
+# The floorplan step does not see the pin placer's own variables.
+export FY_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+endif

@@ -69,10 +69,29 @@ if {$drc_count > 0} {
   set failed 1
 }
 
+# CELL COUNT AND AREA
+# Filler and tap cells are left out, so the figures compare with synthesis.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cell_count 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cell_count
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+
 # SUMMARY
 set summary [open $summary_file w]
 puts $summary "design: $::env(DESIGN_NAME)"
-puts $summary "cells: [llength [[ord::get_db_block] getInsts]]"
+puts $summary "cells: $cell_count"
+puts $summary "area (um2): [format %.1f $cell_area]"
+puts $summary "die area (um2): [format %.1f $die_area]"
 foreach line $results {
   puts $summary $line
 }
