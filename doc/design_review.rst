@@ -294,4 +294,4 @@ reset-crossing rule, and the change was reviewed again with the same brief.
        column command requires an open bank, a PRE waits at least three
        cycles after its ACT whatever tRAS is so no stale miss winner closes
        a fresh row, and the urgent-class split moves into stage one.
-     - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README), ``make top-stress`` (seed 5 draws tRAS of 1 and 2)
+     - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README), ``make top-stress`` (seed 5 draws a tRAS of 2 cycles at SP2)
