@@ -116,7 +116,7 @@ stated.
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
 | Run time of a whole variant | well under an hour on one machine | P4 72 min wall, 41.5 CPU-minutes in synthesis; P3RT 69 min wall, 35.5 CPU-minutes (see the known issues) | `make synth` |
 | Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | -241.0 ps on 153 input-to-register endpoints, +441.8 ps register to register; 63,434 cells, 7,518 µm², 6.5 CPU-minutes | `make synth-unit UNIT=fy_sched` |
-| Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (1,230 cells, setup slack 947 ps slow and 1118 ps fast, hold 4.5 ps); see the known issues for the others | `make pnr` |
+| Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (486 cells, setup +947.0 ps slow and +1,118.2 ps fast, hold +14.2 ps); fy_fsw passes (6,422 cells, setup +1,263.3 ps, hold +11.1 ps); see the known issues for the others | `make pnr` |
 
 ## Known issues
 
@@ -138,16 +138,33 @@ yet built, with its reason.
   register the unit has +441.8 ps. In both variants the worst cclk path runs
   from a fy_refresh register into the same bank timers and meets timing with
   +306.1 ps (P3RT) and +344.6 ps (P4).
-- `make pnr`: fy_refresh passes. fy_qos and fy_rdret stop at I/O placement,
-  because their pin counts (5,168 and 2,687) need a larger die perimeter than
-  the common utilization of 40% gives. fy_fsw stops in clock tree synthesis
-  on the resizer's buffer limit. fy_regs was still routing and fy_mapq was
-  not run when this was written. Unit layouts therefore need a per-unit die
-  size, and the gate-level run from X has not been done.
-- A stale miss winner in the cycle after an ACT can close the row again when
-  tRAS is 1 or 2 cycles, which costs a PRE and an ACT (performance only). A
-  bench probe with tRAS of 1 and 2 showed it. Every table of the
-  specification uses tRAS of 4 or more, and no test runs the short values.
+- `make pnr`: fy_refresh and fy_fsw pass. A unit's die is sized from its
+  pin count where the pins need more edge than 40% utilization gives, and
+  hold repair may add buffers up to half the cell count (through a wrapper of
+  the flow's repair step, so it depends on the installed flow). fy_rdret
+  routes clean with setup +1,440.1 ps but misses hold by 0.5 ps at the slow
+  corner after extraction (run before the 10 ps hold margin now in the
+  config). fy_qos stops in clock tree synthesis at the resizer's buffer
+  limit with hold at -92 ps after 9,792 hold buffers, and fy_mapq had 12,167
+  hold endpoints at -338 ps at CTS and was stopped unfinished. The likely cause is
+  the SDC: inputs are timed from 50 ps after an ideal clock edge with no
+  clock latency, so a register fed straight from an input misses hold by the
+  clock tree's insertion delay (158 ps in fy_fsw, 346 ps in fy_qos). fy_regs
+  was in global routing with the earlier settings when this was written. The
+  gate-level run from X has not been done.
+- `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
+  the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
+  tREFIpb of 32 cycles at SP1, and channel 1 then owes more than eight
+  refreshes (assertion `a_no_postpone_past_max` in fy_refresh). The same
+  seed passes with tXSR of 35 or less. The specification does not bound
+  tXSR, the switch time or `REFCFG.SETTLE` against tREFIpb, so either it
+  gets such a bound or the refresh unit must pull refreshes in ahead of a
+  switch. The trace also shows per-bank refreshes between the MRW entries of
+  a switch, and the specification lists settling before PREAB and the MRW
+  entries without saying whether that order is binding.
+- The specification does not say when refreshes of open banks are pulled in.
+  In one stress run at SP1 with PD_IDLE above tREFIpb, a channel with open
+  rows refreshed each bank only when due and never entered power-down.
 - A bank whose only urgent hit was picked in the last cycle offers no second
   hit in the next one, so it takes a column command on consecutive cycles
   only from non-urgent hits.
