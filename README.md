@@ -126,11 +126,11 @@ yet built, with its reason.
 - `make synth` runs 69 to 72 minutes per variant on a machine shared with
   other builds (load 10 to 30 on eight cores), with 35.5 and 41.5 CPU-minutes
   in synthesis, so "well under an hour" is missed after two attempts. Each
-  scheduler stage-one reduction is its own module now, which brought stage
-  one from 20 to 35 minutes of abc down to about two. What remains is
-  spread over the uniquified instances: the four ports and two channels are
-  each synthesized separately, so sharing one module per unit would be the
-  next step.
+  scheduler stage-one reduction is its own module now, and
+  `make synth-unit UNIT=fy_sched` takes 6.5 CPU-minutes of synthesis against
+  about 21 before. What remains is spread over the uniquified instances: the
+  four ports and two channels are each synthesized separately, so sharing
+  one module per unit would be the next step.
 - `make synth-unit UNIT=fy_sched` ends at -241.0 ps on 153 endpoints after
   two restructures. Every failing path starts at `ref_bank_i` and runs
   through the refresh lock, the column and row picks into the bank timers,
