@@ -324,6 +324,13 @@ high, and the block then completes the handshake. ``wake_o`` is the OR of:
 A port reset while ``cclk_i`` is stopped therefore starts the clock, and a
 port that stays in reset does not keep it running.
 
+While ``cclk_i`` is stopped, a port keeps taking transfers into its crossing
+FIFOs and lowers READY once they are full. A general port whose FIFOs are
+empty when the clock stops therefore takes exactly 16 AR, 16 AW and 8 W
+handshakes. The real-time port takes ARs until 16 are waiting or its
+accepted beats reach ``RT_LIMIT``, whichever comes first. Once ``cclk_i`` runs
+again, the waiting transfers are served as if they had arrived then.
+
 Address map
 -----------
 
