@@ -641,15 +641,22 @@ Quality of service
 Each channel admits at most one request per cycle. A token bucket per port
 holds up to ``QOS_BURST`` tokens and gains ``QOS_RATE`` tokens per cycle
 (8.8 fixed point). Each admission costs one token, so a port admitted on both
-channels in one cycle pays two. A port with a token or more is within budget.
+channels in one cycle pays two. A port is within budget in a cycle when its
+bucket holds one token or more at the start of that cycle. The real-time port
+of P3RT has a bucket of its own, programmed through its ``QOS_RATE`` and
+``QOS_BURST`` (0x200 and 0x204), and is within budget by the same rule.
 Admission follows this precedence on each channel:
 
 1. a port whose request has waited ``STARVE_BOUND`` cycles;
-2. an urgent request of the real-time port, or of a general port within
-   budget;
+2. an urgent request of a port within budget;
 3. ports within budget, shared by weighted deficit in proportion to
    ``QOS_WEIGHT``;
 4. ports over budget, only in cycles no port within budget can use.
+
+Urgency never lifts a port over budget, and this holds for the real-time port
+as for a general one. An urgent real-time request over budget is admitted
+under rule 4, or under rule 1 once it has waited the port's own
+``STARVE_BOUND`` (0x20C).
 
 The bucket is empty after reset and never falls below minus two tokens, so
 idle slots used while over budget build no lasting debt. A weight or a
@@ -657,6 +664,16 @@ starvation bound of zero acts as one. A request is admitted within
 ``STARVE_BOUND`` plus 3 of the cycles in which its channel had queue space
 and admission was open. A change of a QoS register takes effect one cycle
 after it reaches the controller clock.
+
+At SP0 and outside switch windows, a real-time read of up to 16 beats
+completes within 300 cycles, from its AR handshake to its last R beat, while
+the real-time port stays within budget. Let ``L`` be the larger of
+``RT_LIMIT`` and the longest read of the port. The port stays within budget
+when its bucket is full at the start (no admission for ``QOS_BURST`` /
+``QOS_RATE`` cycles) and, in every interval of ``n`` cycles, the beats of the
+reads it accepts number at most ``QOS_BURST - L + QOS_RATE * (n - 1)``.
+A read admitted while the port is over budget has no latency bound beyond
+the starvation bound above.
 
 A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units

@@ -54,7 +54,7 @@ module fy_qos_arb
     assign space = IsRt ? space_rt_i : space_gen_i;
     assign want[p] = req_valid_i[p] && open_i && space;
     assign late = (req_i[p].deadline != '0) && (req_i[p].deadline < urgent_thresh_i);
-    assign urgent[p] = late && (IsRt || in_budget_i[p]);
+    assign urgent[p] = late && in_budget_i[p];
     assign has_deficit[p] = deficit_q[p] != '0;
   end
 

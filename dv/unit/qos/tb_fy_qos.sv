@@ -17,6 +17,7 @@ module tb_fy_qos;
   localparam int Floor = -512;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned RtIndex = (RT_PORT < NUM_PORTS) ? RT_PORT : 0;  // only used with a real-time port
+  localparam int unsigned RtRate = 32'h0080;  // real-time rate of rt_share, rt_rate
 
   typedef enum int unsigned {
     MODE_OFF,
@@ -132,6 +133,7 @@ module tb_fy_qos;
   // STATISTICS
   int unsigned grants[NUM_PORTS][NUM_CHANNELS];
   int unsigned class_count[4];
+  int unsigned port_class_count[NUM_PORTS][4];
   int unsigned worst_wait = 0;
   int unsigned worst_bound = 0;
   int unsigned resets_done = 0;
@@ -217,8 +219,8 @@ module tb_fy_qos;
       for (int p = 0; p < NUM_PORTS; p++) begin
         int unsigned cls;
         want[p] = req_valid[p][c] && open && port_space(p, c);
-        urgent[p] = (req[p][c].deadline != 0) && (int'(req[p][c].deadline) < int'(thresh_q)) &&
-            ((p == RT_PORT) || in_budget[p]);
+        urgent[p] = in_budget[p] && (req[p][c].deadline != 0) &&
+            (int'(req[p][c].deadline) < int'(thresh_q));
         cls = starved[p][c] ? 0 : urgent[p] ? 1 : in_budget[p] ? 2 : 3;
         if (want[p] && cls < top_class) top_class = cls;
         if (req_ready[p][c]) begin
@@ -244,7 +246,10 @@ module tb_fy_qos;
                 top_class
                 ));
         end
-        if (grant_class < 4) class_count[grant_class]++;
+        if (grant_class < 4) begin
+          class_count[grant_class]++;
+          port_class_count[granted][grant_class]++;
+        end
         cost[granted]++;
         grants[granted][c]++;
         if (granted == share_port && share_channel_mask[c]) share_grants++;
@@ -483,20 +488,38 @@ module tb_fy_qos;
         end
         set_port(NUM_PORTS - 1, 0, 0, 1, 50);
       end
-      "rt_urgent": begin
+      "rt_over_budget", "rt_rate", "rt_share": begin
         if (RT_PORT >= NUM_PORTS) begin
-          $display("TEST FAILED: rt_urgent needs a real-time port");
+          $display("TEST FAILED: %s needs a real-time port", test_name);
           $fatal(1, "no real-time port");
         end
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          set_port(p, 32'h0400, 64, 4, 100);
-        end
-        set_port(RtIndex, 0, 0, 1, 100);
         deadline_percent[RtIndex] = 100;
         cfg.urgent_thresh = DEADLINE_W'(13);
-        space_percent[0] = 90;
-        space_percent[1] = 90;
-        space_rt_extra_percent = 50;
+        if (test_name == "rt_over_budget") begin
+          // Every real-time request is urgent and the port never has a token.
+          // Its queue space is that of the general ports, so it sees no idle slot.
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            set_port(p, 32'h0400, 64, 4, 100);
+          end
+          set_port(RtIndex, 0, 0, 1, 100);
+          space_percent[0] = 90;
+          space_percent[1] = 90;
+        end else if (test_name == "rt_rate") begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            set_port(p, 32'h0400, 64, 1, 100);
+          end
+          set_port(RtIndex, RtRate, 8, 1, 100);
+          measure_start = 100;
+        end else begin
+          // Channel 0 alone, as the victim, aggressor and real-time port of
+          // the isolation test, with the real-time port at half the channel.
+          saturate_all(32'b01);
+          share_port = 0;
+          set_port(0, 32'h0040, 64, 1, 256);
+          set_port(1, 32'h0010, 64, 8, 32'hFFFF);
+          set_port(RtIndex, RtRate, 64, 1, 256);
+          measure_start = 100;
+        end
       end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
@@ -596,14 +619,6 @@ module tb_fy_qos;
         end
       end
       "starve_tight": begin
-        // Every port is over budget and starves after one or two cycles, so
-        // the starved ports are served in turn.
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          set_port(p, 0, 0, 1, 1 + p % 2);
-        end
-        space_percent[0] = 70;
-      end
-      "starve_tight": begin
         if (worst_bound == 0) error("no request waited past its bound");
       end
       "starve": begin
@@ -615,18 +630,54 @@ module tb_fy_qos;
         end
         if (class_count[0] == 0) error("no starvation grant");
       end
-      "rt_urgent": begin
+      "rt_over_budget": begin
+        // Only the starvation bound admits the port. A grant needs 100 cycles
+        // of waiting, and a few cycles without queue space may add to that.
         for (int c = 0; c < NUM_CHANNELS; c++) begin
-          int unsigned total = 0;
-          for (int p = 0; p < NUM_PORTS; p++) total += grants[p][c];
-          if (real'(grants[RtIndex][c]) < 0.9 * real'(total)) begin
+          if (grants[RtIndex][c] < cycles / (100 + StarveSlack + 10) ||
+              grants[RtIndex][c] > cycles / 100 + 1) begin
             error($sformatf(
-                  "urgent real-time port got %0d of %0d grants on channel %0d",
+                  "real-time port over budget got %0d grants on channel %0d in %0d cycles",
                   grants[RtIndex][c],
-                  total,
-                  c
+                  c,
+                  cycles
                   ));
           end
+        end
+        if (port_class_count[RtIndex][0] != grants[RtIndex][0] + grants[RtIndex][1]) begin
+          error($sformatf(
+                "real-time port got %0d of %0d grants by starvation",
+                port_class_count[RtIndex][0],
+                grants[RtIndex][0] + grants[RtIndex][1]
+                ));
+        end
+      end
+      "rt_rate": begin
+        // The general ports take every other slot, so the urgent real-time
+        // port gets its rate and never more than its burst beyond it.
+        int unsigned total;
+        real expected;
+        total = grants[RtIndex][0] + grants[RtIndex][1];
+        expected = real'(RtRate) / 256.0 * real'(cycles);
+        $display("real-time grants %0d, rate gives %.1f", total, expected);
+        if (real'(total) < expected - 3.0 || real'(total) > expected + 8.0 + 3.0) begin
+          error($sformatf("real-time port got %0d grants, rate gives %.1f", total, expected));
+        end
+        if (port_class_count[RtIndex][1] != total) begin
+          error(
+              $sformatf(
+              "real-time port got %0d of %0d grants as urgent", port_class_count[RtIndex][1], total
+              ));
+        end
+      end
+      "rt_share": begin
+        int unsigned total = 0;
+        for (int p = 0; p < NUM_PORTS; p++) total += grants[p][0];
+        check_share(1'b0);
+        $display("channel 0: real-time share %.4f", real'(grants[RtIndex][0]) / real'(total));
+        if (real'(grants[RtIndex][0]) < 0.95 * real'(RtRate) / 256.0 * real'(cycles)) begin
+          error($sformatf(
+                "real-time port got %0d grants on channel 0, below its rate", grants[RtIndex][0]));
         end
       end
       default: ;
