@@ -177,18 +177,19 @@ yet built, with its reason.
   `CMD` write is refused with `PSLVERR`. `make top-apb-errors` prints the
   value and does not check it.
 - `make top-p3rt-rt-isolation` and `make top-p3rt-share` fail (listed in
-  KNOWN_FAILS). With every real-time read urgent (ARUSER 6, URGENCY.THRESH 8)
-  and RT_LIMIT at 32 beats, the real-time port takes about 0.75 requests per
-  cycle of channel 0, and a general port programmed to 25% gets about 1% of
-  its share. In `share` the two general ports reach 0.47 and 0.94 of their
-  rates while each channel is idle 47% of the time. The specification admits
-  urgent real-time requests ahead of every budget, so RT_LIMIT over the
-  read latency is the only bound, and the forced precharges of urgent misses
-  leave the channel idle with about 40 general requests waiting. With
-  RT_LIMIT of 8 or 16 beats both checks pass (`make top-p3rt-rt-isolation-limit8`,
-  `make top-p3rt-share-limit16`). Whether the share targets of the
-  requirements hold with a saturating real-time port is left to the
-  specification.
+  KNOWN_FAILS). Urgency now raises the real-time port only while it is within
+  budget, as for a general port, but both tests keep the QoS registers of the
+  real-time port at their reset values (one token per cycle, a burst of 64).
+  The port stays within that budget in both tests, so its urgent requests
+  still come first. With every real-time read urgent (ARUSER 6, URGENCY.THRESH 8) and
+  RT_LIMIT at 32 beats, the real-time port takes 0.75 requests per cycle of
+  channel 0, the programmed rates add up to more than the channel, and a
+  general port programmed to 25% gets about 1% of its share. In `share` the
+  programmed rates fit, yet the two general ports reach 0.47 and 0.94 of
+  their rates while each channel is idle 47% of the time, because the forced
+  precharges of urgent misses leave the channel idle with about 40 general
+  requests waiting. With RT_LIMIT of 8 or 16 beats both checks pass
+  (`make top-p3rt-rt-isolation-limit8`, `make top-p3rt-share-limit16`).
 - The number of address and data handshakes a port takes while cclk is
   stopped is not in the specification. `make top-clkstop-traffic` checks at
   least 8 of each (the smallest request FIFO of the architecture) and sees
