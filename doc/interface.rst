@@ -658,6 +658,12 @@ as for a general one. An urgent real-time request over budget is admitted
 under rule 4, or under rule 1 once it has waited the port's own
 ``STARVE_BOUND`` (0x20C).
 
+A port can use a slot when it has a request for that channel and the queue of
+the channel has an entry for it. General ports leave the last
+``PAGE.RT_RESERVE`` free entries of each queue to the real-time port, so a
+slot in which only those entries are free is idle for the general ports, and
+a real-time request over budget may take it under rule 4.
+
 The bucket is empty after reset and never falls below minus two tokens, so
 idle slots used while over budget build no lasting debt. A weight or a
 starvation bound of zero acts as one. A request is admitted within

@@ -190,6 +190,11 @@ yet built, with its reason.
   precharges of urgent misses leave the channel idle with about 40 general
   requests waiting. With RT_LIMIT of 8 or 16 beats both checks pass
   (`make top-p3rt-rt-isolation-limit8`, `make top-p3rt-share-limit16`).
+  In a trial copy of `rt-isolation` that programs the real-time port to
+  QOS_RATE 0x0080 or 0x0040, the victim still got under 1% of its share.
+  The general queue space of channel 0 stayed full, so the real-time port
+  took the slots over budget through its reserved entries, which the
+  admission precedence allows.
 - The number of address and data handshakes a port takes while cclk is
   stopped is not in the specification. `make top-clkstop-traffic` checks at
   least 8 of each (the smallest request FIFO of the architecture) and sees
