@@ -1544,9 +1544,17 @@ class fy_test_apb_errors extends fy_test_feature;
     refused_write(REG_MRW_BASE + 12'(target * 'h40), entry, "MRW table locked by a switch");
 
     // Commands while one is pending. The expected response follows
-    // CMD_PENDING as read just before each write.
-    clear_int(INT_CMD_REFUSED);
+    // CMD_PENDING as read just before each write, and every refused write
+    // must set INT_STATUS.CMD_REFUSED. CMD_PENDING lasts only a few cycles,
+    // so no other access may come between the accepted CMD write, the
+    // STATUS read and the refused write.
     cmd_refusals = 0;
+    clear_int(INT_CMD_REFUSED);
+    env.reg_read(REG_INT_STATUS, value);
+    if ((value & INT_CMD_REFUSED) != 0) begin
+      fy_tb_log::error("apb-errors", $sformatf(
+                       "INT_STATUS.CMD_REFUSED still set after its clear, INT_STATUS %08h", value));
+    end
     for (int k = 0; k < 3; k++) begin
       bit pending;
       env.reg_read(REG_STATUS, status);
@@ -1556,14 +1564,12 @@ class fy_test_apb_errors extends fy_test_feature;
       if (pending) begin
         cmd_refusals++;
         refused++;
-        // The specification names INT_STATUS.CMD_REFUSED without saying what
-        // sets it, so it is reported and not checked.
         env.reg_read(REG_INT_STATUS, value);
-        figure("apb-errors", $sformatf(
-               "INT_STATUS %08h after a CMD write refused with PSLVERR (CMD_REFUSED %0d)",
-               value,
-               (value & INT_CMD_REFUSED) != 0
-               ));
+        if ((value & INT_CMD_REFUSED) == 0) begin
+          fy_tb_log::error("apb-errors", $sformatf(
+                           "INT_STATUS.CMD_REFUSED clear after a CMD write refused with PSLVERR, INT_STATUS %08h",
+                           value));
+        end
         clear_int(INT_CMD_REFUSED);
       end
     end

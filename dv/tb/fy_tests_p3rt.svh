@@ -148,6 +148,8 @@ class fy_test_rt extends fy_test_perf;
   localparam logic [11:0] RegRtPrefetch = 12'h034;
   localparam logic [11:0] RegRtLimit = 12'h03C;
   localparam logic [31:0] StatusWmTimeout = 32'h80;
+  localparam logic [15:0] RtBudgetRate = 16'h0080;  // half a token per cycle
+  localparam logic [15:0] RtBudgetBurst = 16'd128;
 
   // DISPLAY PORT SETTINGS
   int unsigned rt_deadline = 6;
@@ -326,8 +328,9 @@ class fy_test_rt extends fy_test_perf;
 
   // LATENCY REPORT
   // Histogram in 25-cycle bins, mean, 99th percentile and worst case of the
-  // completed reads, and an error for every read above the limit.
-  function void report_latency(string name, fy_axi_txn reads[$]);
+  // completed reads. With enforce set, every read of up to 16 beats above
+  // the limit is an error.
+  function void report_latency(string name, fy_axi_txn reads[$], bit enforce = 1);
     real values[$];
     int unsigned histogram[13];
     real sum;
@@ -349,7 +352,7 @@ class fy_test_rt extends fy_test_perf;
         worst = cycles;
         worst_index = k;
       end
-      if (cycles > LatencyLimit && reads[k].beats() <= 16) begin
+      if (enforce && cycles > LatencyLimit && reads[k].beats() <= 16) begin
         fy_tb_log::error(name, $sformatf(
                          "real-time read of %0d beats took %0.1f cycles (limit %0.0f), AR at %0t: %s",
                          reads[k].beats(), cycles, LatencyLimit, reads[k].t_addr,
@@ -372,6 +375,120 @@ class fy_test_rt extends fy_test_perf;
            values.size(), sum / values.size(), values[(values.size() * 99) / 100],
            worst, reads[worst_index].beats(), LatencyLimit));
   endfunction
+
+  // REAL-TIME BUDGET
+  task program_rt_qos(logic [15:0] rate, logic [15:0] burst, logic [15:0] starve_bound);
+    set_port_reg(RtPort, REG_QOS_RATE, {16'h0, rate});
+    set_port_reg(RtPort, REG_QOS_BURST, {16'h0, burst});
+    set_port_reg(RtPort, REG_STARVE_BOUND, {16'h0, starve_bound});
+  endtask
+
+  // A budget above the offered load of the latency tests, with the bucket
+  // left to fill before the first real-time read.
+  task program_rt_budget(output time bucket_full_at);
+    program_rt_qos(RtBudgetRate, RtBudgetBurst, 16'd256);
+    wait_cycles(longint'(RtBudgetBurst) * 256 / longint'(RtBudgetRate) + 8);
+    bucket_full_at = $time;
+  endtask
+
+  // The latency limit holds while the port stays within budget, which it
+  // does when its bucket was full at the first AR and, in every interval of
+  // n cycles, the beats it accepts are at most burst - L + rate * (n - 1),
+  // with L the larger of RT_LIMIT and the longest read. A load that breaks
+  // this is an error of the test, since the limit would not apply.
+  function void check_within_budget(string name, fy_axi_txn reads[$], logic [15:0] rate,
+                                    logic [15:0] burst, time bucket_full_at);
+    real period_ps;
+    real tokens;
+    real at_cycle[$];
+    int beats[$];
+    int unsigned longest;
+    int unsigned accepted;
+    int unsigned violations;
+    real margin;
+    real least_margin;
+    period_ps = CclkPeriodNs[0] * 1000.0;
+    tokens = real'(rate) / 256.0;
+    longest = rt_limit;
+    foreach (reads[k]) begin
+      if (!reads[k].addr_done) continue;
+      if (reads[k].t_addr < bucket_full_at) begin
+        fy_tb_log::error(name, $sformatf(
+                         "real-time AR at %0t, before the bucket was full at %0t", reads[k].t_addr,
+                         bucket_full_at));
+      end
+      at_cycle.push_back(real'(reads[k].t_addr) / period_ps);
+      beats.push_back(reads[k].beats());
+      if (reads[k].beats() > longest) longest = reads[k].beats();
+    end
+    violations = 0;
+    least_margin = real'(burst);
+    for (int first = 0; first < at_cycle.size(); first++) begin
+      accepted = 0;
+      for (int last = first; last < at_cycle.size(); last++) begin
+        accepted += beats[last];
+        margin = real'(burst) - real'(longest) +
+            tokens * (at_cycle[last] - at_cycle[first]) - real'(accepted);
+        if (margin < least_margin) least_margin = margin;
+        if (margin < 0) begin
+          violations++;
+          if (violations <= 5) begin
+            fy_tb_log::error(name, $sformatf(
+                             "real-time port over its budget condition: %0d beats accepted from %0.0f to %0.0f cycles, QOS_RATE 0x%04h, QOS_BURST %0d, L %0d",
+                             accepted, at_cycle[first], at_cycle[last], rate, burst, longest));
+          end
+        end
+      end
+    end
+    figure(name, $sformatf(
+           "real-time port budget: QOS_RATE 0x%04h, QOS_BURST %0d, L %0d, %0d reads, least margin of the interval condition %0.1f beats",
+           rate, burst, longest, at_cycle.size(), least_margin));
+  endfunction
+
+  // Bound for a read admitted over budget. Each request waits at most
+  // STARVE_BOUND plus 3 cycles for admission, a read has at most the larger
+  // of RT_LIMIT and its own beats in requests queued at the port, and the
+  // latency limit covers the rest of its way.
+  function real starvation_limit(int beats, int unsigned starve_bound);
+    int unsigned requests;
+    requests = (beats > int'(rt_limit)) ? beats : rt_limit;
+    return real'(requests) * real'(starve_bound + 3) + LatencyLimit;
+  endfunction
+
+  function void check_starvation_latency(string name, fy_axi_txn reads[$],
+                                         int unsigned starve_bound);
+    real cycles;
+    real worst_ratio;
+    int unsigned late;
+    int unsigned over_limit;
+    int unsigned counted;
+    late = 0;
+    over_limit = 0;
+    counted = 0;
+    worst_ratio = 0;
+    foreach (reads[k]) begin
+      if (!reads[k].done || reads[k].aborted || reads[k].ctrl_reset_hit) continue;
+      counted++;
+      cycles = latency_cycles(reads[k]);
+      if (cycles > LatencyLimit) over_limit++;
+      if (cycles / starvation_limit(reads[k].beats(), starve_bound) > worst_ratio) begin
+        worst_ratio = cycles / starvation_limit(reads[k].beats(), starve_bound);
+      end
+      if (cycles > starvation_limit(reads[k].beats(), starve_bound)) begin
+        late++;
+        if (late <= 10) begin
+          fy_tb_log::error(name, $sformatf(
+                           "real-time read of %0d beats took %0.1f cycles, starvation limit %0.0f (STARVE_BOUND %0d, RT_LIMIT %0d): %s",
+                           reads[k].beats(), cycles, starvation_limit(reads[k].beats(),
+                           starve_bound), starve_bound, rt_limit, reads[k].describe()));
+        end
+      end
+    end
+    if (counted == 0) fy_tb_log::error(name, "no real-time read completed");
+    figure(name, $sformatf(
+           "%0d real-time reads against the starvation limit (STARVE_BOUND %0d, RT_LIMIT %0d): %0d late, worst at %0.3f of its limit, %0d above %0.0f cycles",
+           counted, starve_bound, rt_limit, late, worst_ratio, over_limit, LatencyLimit));
+  endfunction
 endclass
 
 // REAL-TIME LATENCY UNDER LOAD
@@ -379,7 +496,9 @@ endclass
 // outstanding over the general pool, one write in three for the first half
 // of the window and two writes in three for the second. The real-time
 // port reads 1 to 16 beats at random points of its pages, at most two
-// reads outstanding. Refresh is on and no switch runs.
+// reads outstanding, with QOS_RATE 0x0080 and QOS_BURST 128, which keeps it
+// within budget. The test checks that condition on the ARs it saw.
+// Refresh is on and no switch runs.
 class fy_test_rt_latency extends fy_test_rt;
   longint warmup = 3000;
   longint window = 30000;
@@ -418,8 +537,10 @@ class fy_test_rt_latency extends fy_test_rt;
     real share_sum;
     int share_windows;
     time from_time;
+    time bucket_full_at;
     setup();
     saturate_ports();
+    program_rt_budget(bucket_full_at);
     for (int port = 0; port < 2; port++) general_stream(port, general_depth, 67);
     rt_stream(2, 1, 16, 300);
     wait_cycles(warmup);
@@ -444,6 +565,7 @@ class fy_test_rt_latency extends fy_test_rt;
     end_streams();
 
     for (int k = first; k < last; k++) measured.push_back(rt_reads[k]);
+    check_within_budget("rt-latency", rt_reads, RtBudgetRate, RtBudgetBurst, bucket_full_at);
     report_latency("rt-latency", measured);
 
     // Background reached, refresh ran, no switch
@@ -479,9 +601,9 @@ class fy_test_rt_latency extends fy_test_rt;
 endclass
 
 // REAL-TIME LATENCY AGAINST BEAT COUNT
-// The load of rt-latency, with single real-time reads of each length from 1
-// to 16 beats in random order, then reads of 32 and 64 beats, which are
-// outside the limit and only checked for data.
+// The load and real-time budget of rt-latency, with single real-time reads
+// of each length from 1 to 16 beats in random order, then reads of 32 and
+// 64 beats, which are outside the limit and only checked for data.
 class fy_test_rt_budget extends fy_test_rt;
   int reps = 6;
 
@@ -494,9 +616,12 @@ class fy_test_rt_budget extends fy_test_rt;
     int order[$];
     fy_axi_txn by_beats[int][$];
     fy_axi_txn all_reads[$];
+    fy_axi_txn every_read[$];
     fy_axi_txn txn;
+    time bucket_full_at;
     setup();
     saturate_ports();
+    program_rt_budget(bucket_full_at);
     for (int port = 0; port < 2; port++) general_stream(port, 48, 67);
     wait_cycles(3000);
 
@@ -513,6 +638,7 @@ class fy_test_rt_budget extends fy_test_rt;
       env.master[RtPort].submit(txn);
       env.master[RtPort].wait_done(txn);
       by_beats[order[k]].push_back(txn);
+      every_read.push_back(txn);
       if (order[k] <= 16) all_reads.push_back(txn);
       #(fy_urand_range(50, 400) * 1ns);
     end
@@ -538,6 +664,7 @@ class fy_test_rt_budget extends fy_test_rt;
              "%0d beats: worst %0.1f, mean %0.1f cycles over %0d reads (budget %0d, %s)", beats,
              worst, sum / by_beats[beats].size(), by_beats[beats].size(), 117 + beats - 1, note));
     end
+    check_within_budget("rt-budget", every_read, RtBudgetRate, RtBudgetBurst, bucket_full_at);
     report_latency("rt-budget", all_reads);
   endtask
 endclass
@@ -1234,10 +1361,11 @@ class fy_test_clkstop extends fy_test_rt;
   localparam int RtBeats = 4;
   localparam time WakeLimit = 4 * 3128ps;  // four aclk cycles
 
-  // The port fronts buffer AR, AW and W in FIFOs of 8 to 16 entries
-  // (Fayal-LPDDRC architecture, Request path), so at least this many of each
-  // are taken with cclk stopped. The specification gives no number.
-  localparam int unsigned MinBuffered = 8;
+  // CROSSING FIFO DEPTHS
+  localparam int unsigned StoppedArDepth = 16;
+  localparam int unsigned StoppedAwDepth = 16;
+  localparam int unsigned StoppedWDepth = 8;
+  localparam int unsigned StoppedRtDepth = 16;
 
   int unsigned restart_ns = 2000;
   fy_clkstop_watch stop_watch;
@@ -1442,13 +1570,12 @@ endclass
 // PORT TRAFFIC WHILE CCLK IS STOPPED IN SELF-REFRESH
 // Once both channels are in self-refresh and cclk has stopped, every general
 // port is offered 72 single-beat reads and 40 two-beat writes, more than it
-// may hold outstanding, and the real-time port of P3RT twelve reads of four
-// beats. The ports start at random points within 600 ns. Per port, the
-// handshakes taken with cclk stopped must lie within these limits:
-//   AR and AW: at least MinBuffered, at most 64 and 32,
-//   W: at least MinBuffered, and no more than the beats of the AWs taken,
-//   real-time AR: exactly RT_LIMIT / 4 (32 beats programmed, so 8),
-//   B and R: none, and no BVALID or RVALID either.
+// may hold outstanding. The real-time port of P3RT is offered 12 reads of
+// four beats in the first round, where RT_LIMIT stops it at 8, and 24 reads
+// of one beat in the second, where 16 waiting ARs stop it first. The ports
+// start at random points within 600 ns. With cclk stopped every general
+// port must take exactly 16 AR, 16 AW and 8 W, the real-time port exactly
+// the number above, and no port may show a B or R.
 // wake_o must rise, stay up until cclk runs, both channels must leave
 // self-refresh, and every read and write must complete with the right data.
 class fy_test_clkstop_traffic extends fy_test_clkstop;
@@ -1456,6 +1583,7 @@ class fy_test_clkstop_traffic extends fy_test_clkstop;
   int unsigned reads_offered = MAX_READS + 8;
   int unsigned writes_offered = MAX_WRITES + 8;
   int unsigned rt_reads_offered = 12;
+  int rt_beats = RtBeats;
   int unsigned ports_started;
 
   function new(fy_tb_env env);
@@ -1466,7 +1594,7 @@ class fy_test_clkstop_traffic extends fy_test_clkstop;
   task offer(int round, int port);
     if (env.read_only[port]) begin
       for (int k = 0; k < int'(rt_reads_offered); k++) begin
-        submit(port, pool_read(port, RtBeats, AXI_ID_W'(k % 4)));
+        submit(port, pool_read(port, rt_beats, AXI_ID_W'(k % 4)));
       end
     end else begin
       for (int k = 0; k < int'(writes_offered); k++) begin
@@ -1479,36 +1607,29 @@ class fy_test_clkstop_traffic extends fy_test_clkstop;
     ports_started++;
   endtask
 
+  function void check_count(int round, int port, string kind, int unsigned taken,
+                            int unsigned expected);
+    if (taken != expected) begin
+      fy_tb_log::error("clkstop-traffic", $sformatf(
+                       "round %0d: port %0d took %0d %s with cclk stopped, expected exactly %0d",
+                       round, port, taken, kind, expected));
+    end
+  endfunction
+
   function void check_counts(int round, int port);
     int unsigned expected;
-    string name;
-    name = "clkstop-traffic";
-    check_no_response(name, round, port);
+    check_no_response("clkstop-traffic", round, port);
     if (env.read_only[port]) begin
-      expected = rt_limit / RtBeats;
+      expected = rt_limit / rt_beats;
+      if (expected > StoppedRtDepth) expected = StoppedRtDepth;
       if (expected > rt_reads_offered) expected = rt_reads_offered;
-      if (stop_watch.ar[port] != expected) begin
-        fy_tb_log::error(name, $sformatf(
-                         "round %0d: real-time port took %0d reads of %0d beats with cclk stopped, RT_LIMIT %0d allows exactly %0d",
-                         round, stop_watch.ar[port], RtBeats, rt_limit, expected));
-      end
+      check_count(round, port, $sformatf("real-time AR of %0d beats (RT_LIMIT %0d)", rt_beats,
+                                         rt_limit), stop_watch.ar[port], expected);
       return;
     end
-    if (stop_watch.ar[port] < MinBuffered || stop_watch.ar[port] > MAX_READS) begin
-      fy_tb_log::error(name, $sformatf(
-                       "round %0d: port %0d took %0d AR with cclk stopped, expected %0d to %0d",
-                       round, port, stop_watch.ar[port], MinBuffered, MAX_READS));
-    end
-    if (stop_watch.aw[port] < MinBuffered || stop_watch.aw[port] > MAX_WRITES) begin
-      fy_tb_log::error(name, $sformatf(
-                       "round %0d: port %0d took %0d AW with cclk stopped, expected %0d to %0d",
-                       round, port, stop_watch.aw[port], MinBuffered, MAX_WRITES));
-    end
-    if (stop_watch.w[port] < MinBuffered || stop_watch.w[port] > 2 * stop_watch.aw[port]) begin
-      fy_tb_log::error(name, $sformatf(
-                       "round %0d: port %0d took %0d W beats with cclk stopped, expected %0d to %0d (two beats per AW taken)",
-                       round, port, stop_watch.w[port], MinBuffered, 2 * stop_watch.aw[port]));
-    end
+    check_count(round, port, "AR", stop_watch.ar[port], StoppedArDepth);
+    check_count(round, port, "AW", stop_watch.aw[port], StoppedAwDepth);
+    check_count(round, port, "W beats", stop_watch.w[port], StoppedWDepth);
   endfunction
 
   virtual task body();
@@ -1525,6 +1646,8 @@ class fy_test_clkstop_traffic extends fy_test_clkstop;
       wait_stopped("clkstop-traffic", round, ok);
       if (!ok) break;
       quiet_pause("clkstop-traffic", round);
+      rt_beats = (round == 0) ? RtBeats : 1;
+      rt_reads_offered = (round == 0) ? 12 : 24;
 
       // Offered with cclk stopped
       offered_at = $realtime;

@@ -69,13 +69,17 @@ endclass
 
 // Frame of the share and isolation tests of P3RT. The real-time port is
 // programmed as in the other real-time tests (ARUSER 6 with URGENCY.THRESH 8,
-// PAGE.RT_RESERVE 8) and keeps its own QoS registers at their reset values,
-// because its urgent requests are admitted ahead of every budget. Its master
-// keeps more reads offered than RT_LIMIT lets in, so the port is held by the
-// limit. General ports saturate with no pause and take every response.
+// PAGE.RT_RESERVE 8), with QOS_RATE 0x0080, QOS_BURST 64 and STARVE_BOUND
+// 256. Its master keeps more reads offered than RT_LIMIT lets in, so the
+// port is held by the limit and runs over budget. Its reads are then held
+// to the starvation limit, and the 300-cycle figure is only reported.
+// General ports saturate with no pause and take every response.
 class fy_test_share_frame extends fy_test_rt;
   localparam longint Window = 10000;  // cycles at SP0
   localparam real FloorFraction = 0.95;
+  localparam logic [15:0] RtShareRate = 16'h0080;
+  localparam logic [15:0] RtShareBurst = 16'd64;
+  localparam int unsigned RtStarveBound = 256;
 
   fy_share_watch share_watch;
   fy_axi_txn phase_reads[$];  // real-time reads of the running phase
@@ -97,6 +101,7 @@ class fy_test_share_frame extends fy_test_rt;
     ensure_sp0();
     if (!is_p3rt()) fy_tb_log::error(env.test_name, "the share tests need the P3RT bench");
     program_display();
+    program_rt_qos(RtShareRate, RtShareBurst, 16'(RtStarveBound));
     env.model.share_window = Window * 3125ps;
     share_watch = new(env);
     share_watch.run();
@@ -325,10 +330,10 @@ endclass
 //     channel), weight 1, STARVE_BOUND 256,
 //   aggressor (the other general port): one write in three, QOS_RATE 0x0010
 //     (1/16), weight 8, STARVE_BOUND 65535, so it stays over budget,
-//   real-time port: reads of 1 to 8 beats, RT_LIMIT 32.
+//   real-time port: reads of 1 to 8 beats, RT_LIMIT 32, QOS_RATE 0x0080.
 // The victim must be admitted at least 95% of its share in every
 // 10,000-cycle window, counted as column commands on its rows. Every
-// real-time read must meet the latency limit and every AR RT_LIMIT.
+// real-time read must meet the starvation limit and every AR RT_LIMIT.
 // rt-isolation-limit8 runs the same with RT_LIMIT 8, and +iso_rt_limit
 // overrides RT_LIMIT in both.
 class fy_test_rt_isolation extends fy_test_share_frame;
@@ -395,7 +400,7 @@ class fy_test_rt_isolation extends fy_test_share_frame;
            FloorFraction
            ));
     figure("rt-isolation", $sformatf(
-           "victim port %0d: per cycle on channel 0, victim %0.3f, aggressor port %0d %0.3f (QOS_RATE 0x%04h, weight 8), real-time port %0.3f (RT_LIMIT %0d), all %0.3f",
+           "victim port %0d: per cycle on channel 0, victim %0.3f, aggressor port %0d %0.3f (QOS_RATE 0x%04h, weight 8), real-time port %0.3f (QOS_RATE 0x%04h, RT_LIMIT %0d), data-bus utilization channel 0 %0.3f, channel 1 %0.3f",
            victim,
            per_cycle(
                victim, 0, from_cycle, to_cycle
@@ -408,8 +413,12 @@ class fy_test_rt_isolation extends fy_test_share_frame;
            per_cycle(
                RtPort, 0, from_cycle, to_cycle
            ),
+           RtShareRate,
            rt_limit,
            env.device[0].utilization(
+               from_cycle, to_cycle
+           ),
+           env.device[1].utilization(
                from_cycle, to_cycle
            )
            ));
@@ -436,7 +445,8 @@ class fy_test_rt_isolation extends fy_test_share_frame;
       fy_tb_log::error("rt-isolation", $sformatf(
                        "real-time port never came within %0d beats of RT_LIMIT", rt_max_beats));
     end
-    report_latency("rt-isolation", phase_reads);
+    report_latency("rt-isolation", phase_reads, 0);
+    check_starvation_latency("rt-isolation", phase_reads, RtStarveBound);
   endtask
 
   virtual task body();
@@ -455,7 +465,7 @@ endclass
 // RT_LIMIT 32 and then with RT_LIMIT 16 (share-limit16 runs only the second).
 // In each of these phases every general port must be admitted at least 95%
 // of its rate in every 10,000-cycle window, every real-time read must meet
-// the latency limit and every AR RT_LIMIT.
+// the starvation limit and every AR RT_LIMIT.
 // A last phase slows the real-time R channel to half and mixes in reads of
 // 32 beats against RT_LIMIT 16. It checks only RT_LIMIT, the rule for reads
 // longer than the limit, and the data.
@@ -521,7 +531,7 @@ class fy_test_share extends fy_test_share_frame;
                       real'(lowest[port]) / expected, FloorFraction);
     end
     figure("share", $sformatf(
-           "RT_LIMIT %0d: requests per cycle, port 0 %0.3f, port 1 %0.3f, real-time port %0.3f, utilization channel 0 %0.3f, channel 1 %0.3f",
+           "RT_LIMIT %0d: requests per cycle, port 0 %0.3f, port 1 %0.3f, real-time port %0.3f (QOS_RATE 0x%04h), data-bus utilization channel 0 %0.3f, channel 1 %0.3f",
            limit,
            per_cycle(
                0, -1, from_cycle, to_cycle
@@ -532,6 +542,7 @@ class fy_test_share extends fy_test_share_frame;
            per_cycle(
                RtPort, -1, from_cycle, to_cycle
            ),
+           RtShareRate,
            env.device[0].utilization(
                from_cycle, to_cycle
            ),
@@ -562,7 +573,8 @@ class fy_test_share extends fy_test_share_frame;
                        rt_max_beats
                        ));
     end
-    report_latency("share", phase_reads);
+    report_latency("share", phase_reads, 0);
+    check_starvation_latency("share", phase_reads, RtStarveBound);
   endtask
 
   task long_read_phase();
@@ -595,11 +607,96 @@ class fy_test_share extends fy_test_share_frame;
   endtask
 endclass
 
+// REAL-TIME PORT FAR OVER ITS BUDGET
+// The general ports stream as in share (QOS_RATE 0x0080 and 0x0040, weight
+// 1, STARVE_BOUND 256). The real-time port reads 1 to 16 beats over both
+// channels with RT_LIMIT 32 and every read urgent, against QOS_RATE 0x0020,
+// QOS_BURST 32 and STARVE_BOUND 64, so it offers several times its budget.
+// Every general port must be admitted at least 95% of its rate in every
+// 10,000-cycle window, and every real-time read must complete within the
+// starvation limit of its own STARVE_BOUND.
+class fy_test_rt_over_budget extends fy_test_share_frame;
+  longint warmup = 4000;
+  int windows = 2;
+  logic [15:0] rate[2] = '{16'h0080, 16'h0040};
+  logic [15:0] rt_rate = 16'h0020;
+  logic [15:0] rt_burst = 16'd32;
+  int unsigned rt_starve_bound = 64;
+
+  function new(fy_tb_env env);
+    super.new(env);
+    min_checked  = 5000;
+    rt_max_beats = 16;
+    rt_channel0  = 0;
+  endfunction
+
+  virtual task body();
+    longint from_cycle;
+    longint to_cycle;
+    int unsigned count;
+    int unsigned lowest;
+    real expected;
+    string text;
+    int unsigned peak;
+    int unsigned long_reads;
+    setup_share();
+    program_qos(0, rate[0], 8'd1, 16'd256);
+    program_qos(1, rate[1], 8'd1, 16'd256);
+    program_rt_qos(rt_rate, rt_burst, 16'(rt_starve_bound));
+    set_rt_limit(32);
+    phase_reads.delete();
+    for (int port = 0; port < 2; port++) port_stream(port, 32'(port) * 16384, 16, 48, 33);
+    rt_saturate(40);
+    wait_cycles(warmup);
+
+    from_cycle = mon.cycle();
+    sample_load();
+    wait_cycles(Window * windows);
+    sampling = 0;
+    to_cycle = mon.cycle();
+    end_streams();
+
+    for (int port = 0; port < 2; port++) begin
+      expected = real'(rate[port]) / 256.0 * real'(Window);
+      lowest = '1;
+      text = "";
+      for (int w = 0; w < windows; w++) begin
+        count = share_watch.count(port, -1, from_cycle + w * Window, from_cycle + (w + 1) * Window);
+        text = {text, $sformatf(" %0d", count)};
+        if (count < lowest) lowest = count;
+      end
+      figure("rt-over-budget", $sformatf(
+             "port %0d (QOS_RATE 0x%04h) admissions per %0d-cycle window, both channels:%s, lowest %0.4f of its rate %0.0f (target %0.2f)",
+             port, rate[port], Window, text, real'(lowest) / expected, expected, FloorFraction));
+      expect_at_least("rt-over-budget", $sformatf("lowest window share of port %0d", port),
+                      real'(lowest) / expected, FloorFraction);
+    end
+    figure("rt-over-budget", $sformatf(
+           "requests per cycle, port 0 %0.3f, port 1 %0.3f, real-time port %0.3f (QOS_RATE 0x%04h), data-bus utilization channel 0 %0.3f, channel 1 %0.3f",
+           per_cycle(0, -1, from_cycle, to_cycle), per_cycle(1, -1, from_cycle, to_cycle),
+           per_cycle(RtPort, -1, from_cycle, to_cycle), rt_rate,
+           env.device[0].utilization(from_cycle, to_cycle),
+           env.device[1].utilization(from_cycle, to_cycle)));
+    check_loaded("rt-over-budget");
+    check_rt_limit("rt-over-budget", phase_reads, rt_limit, peak, long_reads);
+    figure("rt-over-budget", $sformatf(
+           "real-time port peak %0d beats outstanding (RT_LIMIT %0d), %0d reads", peak, rt_limit,
+           phase_reads.size()));
+    report_latency("rt-over-budget", phase_reads, 0);
+    check_starvation_latency("rt-over-budget", phase_reads, rt_starve_bound);
+  endtask
+endclass
+
 // SHARE TEST SELECTION
 function automatic fy_test fy_make_share_test(string name, fy_tb_env env);
   fy_test_rt_isolation rt_isolation;
   fy_test_share share;
+  fy_test_rt_over_budget over_budget;
   case (name)
+    "rt-over-budget": begin
+      over_budget = new(env);
+      return over_budget;
+    end
     "rt-isolation": begin
       rt_isolation = new(env);
       return rt_isolation;
@@ -619,6 +716,6 @@ function automatic fy_test fy_make_share_test(string name, fy_tb_env env);
       share.limits = '{16};
       return share;
     end
-    default: return null;
+    default: return fy_make_reset_edge_test(name, env);
   endcase
 endfunction

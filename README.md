@@ -104,8 +104,8 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.98% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 63.6% and 64.2% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.6% (worst window) | `make top-isolation` |
-| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R | at most 300 cycles | worst 72, 99th percentile 68, mean 50.2 over 598 reads | `make top-p3rt-rt-latency` |
-| Real-time read by length, 1 to 16 beats (P3RT) | at most 300 cycles | worst 71 (14 beats) | `make top-p3rt-rt-budget` |
+| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 80.9, 99th percentile 71, mean 50.2 over 588 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 68 (16 beats) | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 34 to 46 cycles over 4 cases | `make top-p3rt-rt-inherit` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 31 worst, 19.5 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 20 worst, 15.4 mean over 12 switches | `make top-switch` |
@@ -173,26 +173,25 @@ yet built, with its reason.
   port-clock side stops taking beats two edges later, the depth of the pointer
   synchronizer. Three-stage synchronizers on those FIFOs would remove it. No
   simulation can show the window.
-- The specification does not say what sets `INT_STATUS.CMD_REFUSED` when a
-  `CMD` write is refused with `PSLVERR`. `make top-apb-errors` prints the
-  value and does not check it.
-- `make top-p3rt-rt-isolation` and `make top-p3rt-share` fail (listed in
-  KNOWN_FAILS). With every real-time read urgent (ARUSER 6, URGENCY.THRESH 8)
-  and RT_LIMIT at 32 beats, the real-time port takes about 0.75 requests per
-  cycle of channel 0, and a general port programmed to 25% gets about 1% of
-  its share. In `share` the two general ports reach 0.47 and 0.94 of their
-  rates while each channel is idle 47% of the time. The specification admits
-  urgent real-time requests ahead of every budget, so RT_LIMIT over the
-  read latency is the only bound, and the forced precharges of urgent misses
-  leave the channel idle with about 40 general requests waiting. With
-  RT_LIMIT of 8 or 16 beats both checks pass (`make top-p3rt-rt-isolation-limit8`,
-  `make top-p3rt-share-limit16`). Whether the share targets of the
-  requirements hold with a saturating real-time port is left to the
-  specification.
-- The number of address and data handshakes a port takes while cclk is
-  stopped is not in the specification. `make top-clkstop-traffic` checks at
-  least 8 of each (the smallest request FIFO of the architecture) and sees
-  16 AR, 16 AW and 8 W beats per general port.
+- `make top-apb-errors` and `make top-p3rt-apb-errors` fail (listed in
+  KNOWN_FAILS). A `CMD` write refused with `PSLVERR` because CMD_PENDING is
+  set leaves `INT_STATUS.CMD_REFUSED` clear, and the test expects it set for
+  every such write.
+- `make top-p3rt-rt-isolation`, `make top-p3rt-share` and
+  `make top-p3rt-rt-over-budget` fail (listed in KNOWN_FAILS). Every
+  real-time read is urgent (ARUSER 6, URGENCY.THRESH 8), RT_LIMIT is 32
+  beats and the real-time port saturates against its own QOS_RATE of 0x0080
+  (0x0020 in `rt-over-budget`). The port still takes 0.72 to 0.76 requests
+  per cycle of channel 0 in `rt-isolation`, where a general port programmed
+  to 25% gets under 1% of its share, and 0.6 per cycle in `share`, where the
+  general ports reach 0.44 and 0.83 of their rates with each channel idle
+  about half the time. In `rt-over-budget` port 0 reaches 0.47 of its
+  rate. With urgency limited to a port within budget in the arbiter, the
+  figures stay about the same in `rt-isolation` and `share`, and port 0 reaches
+  0.88 in `rt-over-budget`. Every real-time read in these tests completes
+  within 120 cycles, far inside the starvation limit. With RT_LIMIT of 8 or
+  16 beats both share checks pass (`make top-p3rt-rt-isolation-limit8`,
+  `make top-p3rt-share-limit16`).
 - With programmed rates that add up to more than a channel, the weights
   decide among ports within budget, and a 25% port with weight 1 against
   aggressors of weight 8 got a quarter of its share in a unit probe.
