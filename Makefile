@@ -150,6 +150,7 @@ include dv/tb_perf.mk
 include formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/unit/dev/dev.mk dv/unit/qos/qos.mk dv/unit/refresh/refresh.mk dv/unit/sched/sched.mk dv/unit/port/port.mk dv/unit/mapq/mapq.mk dv/unit/rdret/rdret.mk dv/unit/regs/regs.mk dv/unit/fsw/fsw.mk
+include dv/coverage.mk
 
 # MODEL
 model:
