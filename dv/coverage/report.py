@@ -77,7 +77,8 @@ for number, text in enumerate(open(args.merged, encoding="latin-1"), 1):
     fields = dict(f.split("\x02", 1) for f in match.group(1).split("\x01") if f)
     if not fields.get("f", "").startswith(COVER_SOURCES):
         continue
-    key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+    name = fields.get("h", "") if fields["t"] == "covergroup" else fields.get("o", "")
+    key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], name)
     entry = points.setdefault(key, [0, fields.get("S", fields["l"])])
     entry[0] += int(match.group(2))
 
@@ -86,7 +87,7 @@ branches = {u: [0, 0] for u in UNITS}
 covers = []
 skipped = 0
 for (path, line, _, kind, comment), (count, spans) in sorted(points.items()):
-    if kind == "user":
+    if kind in ("user", "covergroup"):
         covers.append((path, line, comment, count))
         continue
     if kind not in ("line", "branch"):
@@ -136,7 +137,7 @@ rows.append(f"points excluded: {skipped}")
 rows.append("")
 rows.append("cover point                                             hits")
 for path, line, name, count in covers:
-    rows.append(f"{path}:{line} {name:40} {count}")
+    rows.append(f"{path}:{line} {name:48} {count}")
     if count == 0:
         errors.append(f"cover point {name} ({path}:{line}) not hit")
 if not covers:

@@ -387,4 +387,6 @@ module tb_top;
     test.run();
   end
 
+  `include "fy_tb_cover.svh"
+
 endmodule

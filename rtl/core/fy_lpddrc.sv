@@ -566,4 +566,41 @@ module fy_lpddrc
       a_phy_slot_roles,
       !(phy_cmd_o[0][0].cmd inside {CMD_RD, CMD_WR}) && !(phy_cmd_o[1][0].cmd inside {CMD_RD, CMD_WR}),
       cclk_i, crst_n)
+
+  // COVER POINTS
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cover
+    `FY_COVER(c_switch_ref_limit_wr_high,
+              switch_busy && !ref_settle && g_channel[c].ref_urgent &&
+              (g_channel[c].write_count >= {1'b0, cfg.wr_high}), cclk_i, crst_n)
+    `FY_COVER(c_rderr_last_read_switch,
+              switch_busy && admit_stop && phy_rd_err_i[c] &&
+              (g_channel[c].read_count == (QUEUE_IDX_W + 1)'(1)), cclk_i, crst_n)
+  end
+
+`ifndef SYNTHESIS
+  // A real-time read waits on a write of a port that is over its budget.
+  function automatic logic rt_behind_over_budget(input queue_entry_t [DEPTH-1:0] entry,
+                                                 input logic [DEPTH-1:0][DEPTH-1:0] dep,
+                                                 input logic [NUM_PORTS-1:0] in_budget);
+    logic found;
+
+    found = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        found |= entry[i].valid && !entry[i].write && (entry[i].port == PORT_W'(RT_PORT)) &&
+            dep[i][j] && entry[j].write && !in_budget[entry[j].port];
+      end
+    end
+    return found;
+  endfunction
+`endif
+
+  if (RT_PORT < NUM_PORTS) begin : g_rt_cover
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rt_channel
+      `FY_COVER(c_rt_read_behind_over_budget,
+                rt_behind_over_budget(g_channel[c].entry, g_channel[c].u_mapq.dep, u_qos.in_budget),
+                cclk_i, crst_n)
+    end
+  end
+
 endmodule

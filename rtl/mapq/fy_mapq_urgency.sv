@@ -123,4 +123,7 @@ module fy_mapq_urgency
   `FY_ASSERT(a_urgent_valid, (urgent_q & ~valid_i) == '0, clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_urgent_known, urgent_o, clk_i, rst_ni)
 
+  // COVER POINTS
+  `FY_COVER(c_urgency_inherited, (valid_i & inherited & ~own_urgent) != '0, clk_i, rst_ni)
+
 endmodule

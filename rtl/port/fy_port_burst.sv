@@ -120,4 +120,7 @@ module fy_port_burst
   `FY_ASSERT(a_lanes_nonzero, busy_q |-> beat_lanes_o != '0, clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_beat_valid_known, beat_valid_o, clk_i, rst_ni)
 
+  // COVER POINTS
+  `FY_COVER(c_region_fail_mid_burst, busy_q && !first_q && !beat_pass_o, clk_i, rst_ni)
+
 endmodule

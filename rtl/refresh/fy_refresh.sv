@@ -195,4 +195,8 @@ module fy_refresh
   `FY_ASSERT_KNOWN(a_outputs_known, {pending_o, urgent_o, pullin_o, all_o, bank_o, settled_o},
                    clk_i, rst_ni)
 
+  // COVER POINTS
+  `FY_COVER(c_credit_at_max, credit_q == CreditMax, clk_i, rst_ni)
+  `FY_COVER(c_credit_at_min, credit_q == CreditMin, clk_i, rst_ni)
+
 endmodule

@@ -100,4 +100,8 @@ module fy_sched_dir
   `FY_COVER(c_write_phase, !write_q ##1 write_q, clk_i, rst_ni)
   `FY_COVER(c_read_phase, write_q ##1 !write_q, clk_i, rst_ni)
 
+  // COVER POINTS
+  `FY_COVER(c_write_end_no_eligible, write_q && !sum_i.write_eligible && !owner_waits, clk_i,
+            rst_ni)
+
 endmodule
