@@ -1,3 +1,272 @@
+Test plan
+=========
+
+Every item of the requirements has one row below. A row names the cover
+points that show the case happened and the tests that reach them. An RTL
+cover point is an SVA ``cover property`` written with ``FY_COVER`` in the
+``COVER POINTS`` block at the end of its module, and its name is given with
+the module (``fy_refresh.c_credit_at_max``). A testbench cover point is a bin
+of a covergroup in ``dv/tb/fy_tb_cover.svh`` (``cg_switch.x_pair_mode``).
+Where a row has no cover point of its own, the line and branch figures of its
+unit are the measure. Top-level tests are named by their make target
+(``top-<name>`` on P4, ``top-p3rt-<name>`` on P3RT), and unit tests by their
+bench and test name.
+
+``make coverage`` fails when any cover point of this plan has no hit.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Item
+     - Cover points
+     - Tests
+   * - Port: AXI4 slave, async FIFOs into cclk, 64 reads and 32 writes
+       outstanding
+     - port lines and branches
+     - ``unit-port`` (both builds), ``top-random``, ``top-p3rt-random``,
+       ``top-clkstop-traffic``
+   * - Port: burst split into 32-byte requests, every burst type
+     - port lines and branches
+     - ``unit-port``, ``top-random``, ``top-stress``
+   * - Port: read reorder buffer, order kept per ID
+     - ``fy_port_rob.c_release_not_oldest``
+     - ``unit-port``, ``top-random``, ``top-overlap``
+   * - Port: eight regions, a violation answers SLVERR and never reaches
+       the device
+     - ``fy_port_burst.c_region_fail_mid_burst``
+     - ``unit-port``, ``top-regions``, ``top-regions-reprog``,
+       ``top-p3rt-regions-reprog``
+   * - QoS: token buckets (rate, burst), an over-budget port gets idle slots
+       only
+     - qos lines and branches
+     - ``unit-qos`` (``share_regulated``, ``share_space``), ``top-isolation``,
+       ``top-p3rt-share-limit16``
+   * - QoS: weighted deficit arbitration
+     - qos lines and branches
+     - ``unit-qos`` (``weights``, ``share_ch0``, ``share_both``), ``top-isolation``
+   * - QoS: starvation counter forces progress within its bound
+     - qos lines and branches
+     - ``unit-qos`` (``starve``, ``starve_tight``), ``top-lone-read``
+   * - Map and queue: bank-group and bank XOR hash, 48-entry queue per channel
+     - mapq lines and branches
+     - ``unit-mapq`` (``full``, ``reuse``, ``random``), ``top-stress``
+   * - Map and queue: same-address hazard tracking
+     - ``fy_mapq_urgency.c_urgency_inherited``
+     - ``unit-mapq`` (``urgency``), ``top-hazard``, ``top-overlap``,
+       ``top-p3rt-rt-inherit``
+   * - Scheduler: FR-FCFS with a cap on row-hit streaks per port
+     - ``fy_sched_pick.c_cap_block``, ``c_second_hit_used``,
+       ``c_col_back_to_back_bank``
+     - ``unit-sched`` (``rowfight``, ``seq``), ``top-perf-seq``
+   * - Scheduler: bank state machines and the timing counters (tRCD, tRP,
+       tRAS, tRRD, tFAW, tCCD_S/L, tWTR, tRTW)
+     - sched lines and branches
+     - ``unit-sched`` (``act_rcd``, ``allbank``, ``mix``), every top test
+       through the device model, ``make formal``
+   * - Scheduler: write-drain watermarks
+     - ``fy_sched_dir.c_write_phase``, ``c_read_phase``,
+       ``c_write_end_no_eligible``
+     - ``unit-sched`` (``dir_c``, ``mix``), ``top-perf-rand``,
+       ``top-switch-loaded``
+   * - Scheduler: deadline escalation
+     - ``fy_sched_pick.c_urgent_force_pre``, ``fy_sched_dir.c_owner_turn``
+     - ``unit-qos`` (``rt_urgent``), ``top-p3rt-rt-latency``,
+       ``top-p3rt-rt-inherit``
+   * - Refresh: per-bank refresh, up to eight postponed or pulled in
+     - ``fy_refresh.c_credit_at_max``, ``c_credit_at_min``
+     - ``unit-refresh`` (``postpone``), ``top-switch-loaded``,
+       ``top-switch-reflimit-hold``, ``top-powerdown``
+   * - Refresh: credit carried across set points
+     - refresh lines and branches
+     - ``unit-refresh``, ``top-switch``, ``make formal`` (``refresh:age``)
+   * - Sequencer: stop admission, drain or hold, settle refresh, MRW table,
+       clock and PHY handshakes, new timing table, resume
+     - ``cg_switch.x_pair_mode``
+     - ``unit-fsw`` (``main``, ``step_order``), ``top-switch``,
+       ``top-stress``
+   * - Sequencer: power-down and self-refresh
+     - ``cg_power.cp_move``
+     - ``unit-fsw`` (``pd_refresh``, ``sr_command_switch``,
+       ``sr_idle_restart``), ``top-powerdown``, ``top-selfrefresh``,
+       ``top-p3rt-pd-race``
+   * - Read return: retry of each failed read once
+     - rdret lines and branches
+     - ``unit-rdret`` (``random``), ``unit-mapq`` (``retry``),
+       ``top-rderr``, ``top-errors``
+   * - Read return: errors counted per window, step down above the threshold
+     - rdret lines and branches
+     - ``unit-rdret`` (``window``, ``window1``, ``window_floor``),
+       ``unit-fsw`` (``step_floor_events``), ``top-errors``,
+       ``top-p3rt-errors``
+   * - Registers: APB4 file, timing tables shadowed per set point
+     - regs lines and branches
+     - ``unit-regs``, ``top-apb-errors``, ``top-stress``
+   * - Registers: per-port byte and latency counters
+     - regs and port lines and branches
+     - ``unit-port``, ``top-counters``, ``top-p3rt-counters``
+   * - Common cells: synchronizers, async FIFO, CDC handshake, RAM wrapper
+     - common lines and branches
+     - ``unit-common``, every top test
+
+Errors and refused commands
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Item
+     - Cover points
+     - Tests
+   * - Region violation (SLVERR, no DRAM access)
+     - ``fy_port_burst.c_region_fail_mid_burst``, port lines and branches
+     - ``unit-port``, ``top-regions``, ``top-regions-reprog``
+   * - PHY read error and its retry
+     - rdret lines and branches
+     - ``unit-rdret``, ``top-rderr``, ``top-errors``, ``top-switch-rderr``
+   * - Second failure of a retried read
+     - rdret lines and branches
+     - ``unit-mapq`` (``errors``), ``unit-rdret`` (``random``),
+       ``top-switch-rderr``
+   * - APB errors: unmapped address, table write while active or locked
+     - regs lines and branches
+     - ``unit-regs``, ``top-apb-errors``, ``top-p3rt-apb-errors``
+   * - Refused commands: CMD while a command is pending
+     - regs lines and branches
+     - ``top-apb-errors``, ``top-p3rt-apb-errors``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Item
+     - Cover points
+     - Tests
+   * - Switch requested with eight refreshes owed and writes above WR_HIGH
+     - ``fy_lpddrc.c_switch_ref_limit_wr_high``, ``fy_refresh.c_credit_at_max``
+     - ``top-switch-reflimit-hold``, ``top-switch-reflimit-drain``,
+       ``top-switch-loaded``
+   * - PHY read error on the last read before a switch
+     - ``fy_lpddrc.c_rderr_last_read_switch``
+     - ``top-switch-rderr``
+   * - Real-time read behind a same-address write of an over-budget port
+     - ``fy_lpddrc.c_rt_read_behind_over_budget``,
+       ``fy_mapq_urgency.c_urgency_inherited``
+     - ``top-p3rt-rt-behind-write``, ``top-p3rt-rt-inherit``
+   * - Region violation in mid-burst
+     - ``fy_port_burst.c_region_fail_mid_burst``
+     - ``unit-port``, ``top-regions-reprog``
+   * - Port traffic while cclk is stopped
+     - ``g_cover_port.cg_stopped_hs`` (AW, W and AR of every port)
+     - ``top-clkstop-traffic``, ``top-p3rt-clkstop-traffic``,
+       ``top-clkstop-reset``, ``top-switch-clkstop``
+
+Resets, switches, power states and variants
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Item
+     - Cover points
+     - Tests
+   * - Port reset alone in mid-traffic, access in the first cycle after it
+     - port lines and branches
+     - ``unit-port``, ``top-reset-port``, ``top-reset-port-phase``,
+       ``top-p3rt-reset-port-phase``, ``top-reset-port-clkstop``
+   * - Controller reset alone in mid-traffic, access in the first cycle
+       after it
+     - core lines and branches
+     - ``top-reset-ctrl``, ``top-reset-ctrl-phase``, ``top-reset-wbeats``,
+       ``top-p3rt-ctrl-reset-writes``, ``unit-rdret`` (``reset``)
+   * - APB reset alone in mid-traffic, access in the first cycle after it
+     - regs lines and branches
+     - ``top-reset-apb``, ``unit-regs``
+   * - Controller reset inside a port reset
+     - port lines and branches
+     - ``top-reset-ctrl-in-port``
+   * - Every set-point pair in hold mode and in drain mode
+     - ``cg_switch.x_pair_mode`` (six pairs by two modes)
+     - ``top-switch``, ``top-stress``
+   * - Every power-state transition
+     - ``cg_power.cp_move`` (active, power-down, self-refresh, clock stopped)
+     - ``top-powerdown``, ``top-selfrefresh``, ``top-p3rt-powerdown``,
+       ``top-p3rt-selfrefresh``, ``top-p3rt-pd-race``
+   * - P4 variant
+     - all of the above on the P4 bench
+     - every ``top-<name>`` test
+   * - P3RT variant, real-time port latency and prefetch watermark
+     - ``fy_lpddrc.c_rt_read_behind_over_budget``
+     - every ``top-p3rt-<name>`` test, ``top-p3rt-rt-latency``,
+       ``top-p3rt-rt-budget``, ``top-p3rt-rt-watermark``
+
+Two items have no cover point of their own yet: the access in the first
+cycle after each reset, and the refused CMD write. Both are checked by the
+tests named, and only the line and branch figures show that the code ran.
+
+Coverage
+========
+
+``make coverage`` runs the whole of ``make test`` in ``build/cov``, with
+every Verilator bench built with ``--coverage-line --coverage-user``. The
+unit benches and the top-level benches of both variants each write one data
+file per run, ``verilator_coverage`` merges them, and
+``dv/coverage/report.py`` prints the figures of ``rtl/`` per unit and in
+total. The testbench's own code is left out. The test results count as in
+``make test``, so a failed test fails the target as well.
+
+A bench built for coverage is run through a short script that
+``dv/coverage/verilator-cov`` writes next to the executable. It names the data
+file after the bench folder and the plusargs of the run, because the unit
+rules run every bench from the repository folder and Verilator would
+otherwise write every run to one ``coverage.dat``.
+
+What is counted
+---------------
+
+Verilator's ``--coverage-line`` puts one point on every statement block, and
+every arm of an ``if``, a ``?:`` or a ``case`` is a block of its own. We
+count:
+
+- lines: every source line that a line or branch point spans. A line is hit
+  when any point that spans it has a count.
+- branches: the arms, that is every ``if``, ``else if`` and ``else`` point,
+  both arms of every ``?:`` and every ``case`` item, ``default`` included.
+- cover points: every ``cover property`` of ``rtl/`` and every covergroup
+  bin of ``dv/tb/fy_tb_cover.svh``.
+
+Points of one source position are summed over instances and benches, so a
+branch counts as hit when any instance of the module took it in any run.
+Expression coverage (``--coverage-expr``) and FSM coverage are not counted.
+
+The target is 90% of lines and 90% of branches in every unit and in total,
+and a hit for every cover point. The report fails on a unit or the total
+below target, on a cover point with no hit, on a top-level run that left no
+data file (tests listed in ``KNOWN_FAILS`` excepted, because a failed run
+writes none), on a bench that was built but left none, and on a line of the
+merged data that it cannot parse. ``build/cov/annotate`` holds the sources
+with every point that has no hit marked, and ``build/cov/coverage.info`` the
+same data in lcov format.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, a
+piece of source text that occurs on exactly one line of it, and the reason.
+An exclusion removes the points that begin on that line. A region is never
+excluded because no test reaches it, only when it cannot be reached by
+design (assertion-only code, a ``default`` arm of a full ``case``, a path
+used only for debug). A line of the file whose text is not found once fails
+the report.
+
 Formal proofs
 =============
 

@@ -33,6 +33,7 @@ coverage:
 	    VERILATOR=$(abspath dv/coverage/verilator-cov); \
 	status=$$?; \
 	echo "test run with coverage (s): $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) ))"; \
+	mkdir -p $(TEST_DIR); cp $(COV_DIR)/test/summary.txt $(TEST_DIR)/summary.txt 2>/dev/null; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 

@@ -83,6 +83,7 @@ and is reported as KNOWN without failing the run.
 | `make lint` | Verilator `-Wall` and slang on both variants, the register header through GCC |
 | `make elab` | Yosys elaboration of both variants, no latch, loop, undriven or multiply driven net, RAM macro mapping |
 | `make test` | unit benches, testbench self-test, top-level tests on both variants |
+| `make coverage` | `make test` with every bench built for Verilator line coverage, then line, branch and cover point figures of `rtl/` per unit (see [doc/verification.rst](doc/verification.rst)) |
 | `make formal` | SymbiYosys proofs of scheduler timing, refresh bound and queue hold, side by side (see [doc/verification.rst](doc/verification.rst)) |
 | `make formal-sim` | the same properties as concurrent SVA in Verilator under random legal inputs |
 | `make mutants` | one-line deliberate test bugs of the mutant table, each on a copy |
