@@ -267,6 +267,45 @@ design (assertion-only code, a ``default`` arm of a full ``case``, a path
 used only for debug). A line of the file whose text is not found once fails
 the report.
 
+Results
+-------
+
+No run of ``make coverage`` has finished yet, so no figures are given here.
+
+Cost of coverage
+----------------
+
+We built the P4 top-level bench twice, once as ``make tb-build-p4`` builds it
+and once with the coverage options, and ran the cases of ``make top-smoke``,
+``make top-random`` (seed 1) and ``make top-perf-seq`` on each. Both builds
+and both sets of runs shared a loaded 8-core machine at the same time, so the
+figures are only a guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Without coverage (s)
+     - With coverage (s)
+   * - Build of the P4 bench, wall time
+     - 338
+     - 397
+   * - ``top-smoke``, wall time (CPU)
+     - 0.9 (0.7)
+     - 1.7 (1.2)
+   * - ``top-random`` seed 1, wall time (CPU)
+     - 24.5 (24.2)
+     - 29.8 (25.5)
+   * - ``top-perf-seq``, wall time (CPU)
+     - 40.3 (35.3)
+     - 33.4 (33.1)
+
+The runs cost about 5% more CPU time and the build about 18% more, which is
+small beside a second run of the suite. ``make coverage`` therefore runs the
+whole of ``make test`` on coverage builds instead of rerunning a subset, and
+copies its test summary to ``build/test/summary.txt``, so CI can run
+``make coverage`` in place of ``make test``.
+
 Formal proofs
 =============
 

@@ -198,3 +198,7 @@ yet built, with its reason.
   decide among ports within budget, and a 25% port with weight 1 against
   aggressors of weight 8 got a quarter of its share in a unit probe.
 - Under a steady stream of urgent reads, writes wait until the queue fills.
+- `make coverage` has not yet finished a full run, so the coverage of `rtl/`
+  per unit and the hits of the test plan's cover points are not measured.
+  The target is 90% of lines and of branches in every unit, with every
+  cover point hit.
