@@ -38,7 +38,7 @@ for run in open(args.expected_runs).read().split():
         errors.append(f"missing coverage file of {run}")
 built = open(os.path.join(args.dat_dir, "benches.txt")).read().split()
 for bench in set(built):
-    if not any(f.startswith(bench + ".") for f in dat_files):
+    if not any(f == bench or f.startswith(bench + ".") for f in dat_files):
         errors.append(f"bench {bench} was built but left no coverage file")
 for prefix in open(args.expected_benches).read().split():
     if not any(f.startswith(prefix) for f in dat_files):
