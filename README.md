@@ -202,3 +202,9 @@ yet built, with its reason.
   per unit and the hits of the test plan's cover points are not measured.
   The target is 90% of lines and of branches in every unit, with every
   cover point hit.
+- Built for coverage, the scheduler unit bench makes no progress in its
+  `reset` test (seed 1 ran 37 minutes without output and was stopped, and a
+  2,000-cycle run stopped at a 90-second limit), while its other tests
+  finish. `make coverage` therefore reports `unit-sched` as failed. The unit
+  rules have no time limit of their own, so such a run holds CI until its
+  overall limit.
