@@ -73,7 +73,7 @@ TB_SELFTEST_BIN := $(TB_DIR)/selftest/Vtb_top
 
 $(TB_SELFTEST_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) dv/unit/host/fy_mock_lpddrc_p4.sv
 	@mkdir -p $(TB_DIR)/selftest
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) -Mdir $(TB_DIR)/selftest +incdir+rtl/common \
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) -DFY_STAND_IN -Mdir $(TB_DIR)/selftest +incdir+rtl/common \
 	  rtl/common/fy_pkg.sv dv/tb/fy_phy_if.sv dv/tb/fy_clk_if.sv dv/tb/fy_axi_if.sv \
 	  dv/tb/fy_apb_if.sv dv/tb/fy_tb_rst_if.sv dv/tb/fy_tb_clkgen.sv dv/tb/fy_dev_pkg.sv \
 	  dv/tb/fy_tb_pkg.sv dv/unit/host/fy_mock_lpddrc_p4.sv dv/tb/tb_top.sv \

@@ -1,7 +1,9 @@
   // COVERGROUPS
   // Included at the end of tb_top. Verilator ignores binsof and returns 0
   // from get_coverage(), so every cross here is plain and make coverage reads
-  // the bins from the coverage data files.
+  // the bins from the coverage data files. The self-test build defines
+  // FY_STAND_IN, because its stand-in top has none of the core signals.
+`ifndef FY_STAND_IN
 
   // SET-POINT SWITCHES
   // Sampled on the cclk edge that changes the set point, with the mode the
@@ -110,3 +112,4 @@
 
     cg_stopped_hs cover_stopped_hs = new();
   end
+`endif
