@@ -205,7 +205,8 @@ yet built, with its reason.
 - Built for coverage, the scheduler unit bench makes no progress in its
   `reset` test (seed 1 ran 37 minutes without output and was stopped, and a
   2,000-cycle run stopped at a 90-second limit), while its other tests
-  finish and the plain build passes `reset` on all three seeds. `make
+  finish and the plain build passes `reset` on all three seeds. A build with
+  `--coverage-line` alone stalls the same way. `make
   coverage` therefore reports `unit-sched` as failed. The unit
   rules have no time limit of their own, so such a run holds CI until its
   overall limit.
