@@ -208,6 +208,11 @@ Resets, switches, power states and variants
      - every ``top-p3rt-<name>`` test, ``top-p3rt-rt-latency``,
        ``top-p3rt-rt-budget``, ``top-p3rt-rt-watermark``
 
+Note that ``c_region_fail_mid_burst`` is a refused beat after the first
+beat of a burst, so a burst refused from its first beat also hits it. A burst
+stays inside one page, so a refusal after an allowed beat needs the regions
+to change during the burst.
+
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the
 tests named, and only the line and branch figures show that the code ran.
