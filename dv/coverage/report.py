@@ -90,6 +90,8 @@ for (path, line, _, kind, comment), (count, spans) in sorted(points.items()):
     if kind in ("user", "covergroup"):
         covers.append((path, line, comment, count))
         continue
+    if not path.startswith("rtl/"):
+        continue
     if kind not in ("line", "branch"):
         errors.append(f"{path}:{line}: point type {kind} is not counted")
         continue
