@@ -83,6 +83,7 @@ and is reported as KNOWN without failing the run.
 | `make lint` | Verilator `-Wall` and slang on both variants, the register header through GCC |
 | `make elab` | Yosys elaboration of both variants, no latch, loop, undriven or multiply driven net, RAM macro mapping |
 | `make test` | unit benches, testbench self-test, top-level tests on both variants |
+| `make coverage` | `make test` with every bench built for Verilator line coverage, then line, branch and cover point figures of `rtl/` per unit (see [doc/verification.rst](doc/verification.rst)) |
 | `make formal` | SymbiYosys proofs of scheduler timing, refresh bound and queue hold, side by side (see [doc/verification.rst](doc/verification.rst)) |
 | `make formal-sim` | the same properties as concurrent SVA in Verilator under random legal inputs |
 | `make mutants` | one-line deliberate test bugs of the mutant table, each on a copy |
@@ -207,3 +208,15 @@ yet built, with its reason.
   decide among ports within budget, and a 25% port with weight 1 against
   aggressors of weight 8 got a quarter of its share in a unit probe.
 - Under a steady stream of urgent reads, writes wait until the queue fills.
+- `make coverage` has not yet finished a full run, so the coverage of `rtl/`
+  per unit and the hits of the test plan's cover points are not measured.
+  The target is 90% of lines and of branches in every unit, with every
+  cover point hit.
+- Built for coverage, the scheduler unit bench makes no progress in its
+  `reset` test (seed 1 ran 37 minutes without output and was stopped, and a
+  2,000-cycle run stopped at a 90-second limit), while its other tests
+  finish and the plain build passes `reset` on all three seeds. A build with
+  `--coverage-line` alone stalls the same way. `make
+  coverage` therefore reports `unit-sched` as failed. The unit
+  rules have no time limit of their own, so such a run holds CI until its
+  overall limit.
