@@ -483,6 +483,42 @@ while ``rt_aresetn_i`` holds it in reset. The level and the idle state reach
 on the timeout, so it reports the last switch. The wait is not part of the
 switch overhead. Initialization and self-refresh entry do not wait.
 
+Refresh credit across a switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A switch from set point a to set point b settles the refresh credit of each
+channel in step 4 to the level ``L``, where ``Na`` and ``Nb`` count the
+refresh intervals that the programmed waits can span, each at the set point
+where its waits run::
+
+   L  = max(-8, min(REFCFG.SETTLE, 6 - Na - Nb))
+   Na = ceil((tRP[a]  + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 16) / tREFIpb[a])
+   Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay + 4) + 16) / tREFIpb[b])
+
+The sums run over the valid entries of the copied MRW table of b without and
+with the AFTER flag. A tREFIpb of 0 counts as 1. The constants 4 and
+16 cover the cycles of the sequence itself. tSR and the PHY and clock
+generator handshakes fall in self-refresh, where no interval is counted, and
+the partial interval at SRE counts as one. A self-refresh entry uses the same
+rule with a and b both the active set point and no MRW entries.
+
+A switch is supported when ``Na + Nb`` is 14 or less. The credit of a channel
+is then at most 7 when admission opens, so no more than eight refreshes are
+owed at any time during or after the switch. A switch beyond that bound still
+runs with L = -8, and the owed count can then pass eight. The registers
+refuse the writes that break the bound within one timing table (see
+Registers). The MRW delays, and the sum that combines the timing table of
+one set point with the MRW table of another, are not checked and are left to
+software.
+
+Settling ends when both channels have reached L. From then until admission
+opens, no refresh is pulled in and a postponed one is issued only when its
+channel owes eight. With a supported switch that count is not reached, so no
+REFpb is issued between the MRW entries.
+
+Switch overhead
+~~~~~~~~~~~~~~~
+
 The switch overhead is counted from step 1 (in drain mode, from the cycle the
 queues are empty) to the first RD or WR at the new set point. The programmed
 waits (tRP, tRFCpb, tRFCab, tMRW, tMRD, the MRW delays, tSR, tXSR) and the
@@ -492,15 +528,23 @@ ports) are subtracted. The rest is at most 96 cycles.
 Power states
 ------------
 
-Power-down is entered per channel. The block issues PDE after ``PD_IDLE``
-consecutive cycles in which the channel's queue is empty, none of its reads
-is in flight, every port is idle, no refresh of the channel is due, and no
-switch or self-refresh sequence is pending. A due refresh is one that has
-been postponed. Each refresh pulled in before the entry therefore lengthens
-the stay by one tREFIpb, and no more than one refresh is owed when the
-channel leaves. A channel in power-down issues PDX when a request
-arrives, a refresh comes due or a sequence must start. The due refresh is
-issued after tXP, and the idle count starts again once no refresh is due.
+Power-down is entered per channel. Its idle count runs in every cycle in
+which the channel's queue is empty, none of its reads is in flight, every
+port is idle and no switch or self-refresh sequence is pending, and any other
+cycle restarts it. A refresh neither restarts nor stops the count, and the
+count goes on in power-down.
+
+- When the count reaches ``PD_IDLE`` / 2 (rounded down) and a bank of the
+  channel is open, the block issues one PREAB. Refreshes are pulled in only
+  into closed banks without queued work, so the refreshes of banks left open
+  are pulled in from this PREAB on.
+- PDE is issued once the count has reached ``PD_IDLE``, all banks are closed
+  and no refresh is due. A due refresh is one that has been postponed. Each
+  refresh pulled in before the entry lengthens the stay by one tREFIpb, and
+  no more than one refresh is owed when the channel leaves.
+- A channel in power-down issues PDX when a request arrives, a refresh comes
+  due or a sequence must start. The due refresh is issued after tXP, and PDE
+  follows again as soon as no refresh is due, with no new ``PD_IDLE`` wait.
 
 A request or a due refresh that arrives in the cycle of the PDE, or while
 tCKE runs, does not cancel the PDE. The PDX then follows once tCKE has
@@ -610,9 +654,8 @@ Further rules:
   handshakes).
 - The block keeps a refresh credit per channel, from eight REFpb pulled in to
   eight postponed, and visits the banks in the fixed order 0 to 15 (index
-  ``{bg, bank}``). A REFab counts as one full round. ``REFCFG.SETTLE`` is
-  limited to -8 to +6, and settling uses REFab when three or more refreshes
-  are owed.
+  ``{bg, bank}``). A REFab counts as one full round. Settling uses REFab
+  when three or more refreshes above the settle level are owed.
 - The n-th per-bank refresh of a bank follows the (n-1)-th within
   33 tREFIpb of the active set point, in absolute time, with time in
   self-refresh not counted. A REFab refreshes every bank. The first refresh of
@@ -723,7 +766,22 @@ Registers are 32 bits wide. Reads of an address not listed return zero with
 read-only fields are ignored. A write to the timing or MRW table of a set point
 is refused with ``PSLVERR`` while that table is locked by a switch or
 initialization, or when it belongs to the active set point after
-``STATUS.INIT_DONE``.
+``STATUS.INIT_DONE``. Two more writes are refused with ``PSLVERR`` and leave
+the register as it was:
+
+- a ``REFCFG`` write with SETTLE outside -8 to +6 (7, or 16 to 23 as
+  written);
+- a write to tXSR or tREFIpb of a timing table after which that table has
+  tXSR + 16 greater than 7 times tREFIpb. A tREFIpb below 3 is therefore
+  always refused.
+
+``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
+out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
+a command that the sequencer drops: a switch or self-refresh entry before
+``STATUS.INIT_DONE``, a command while another waits to be served, a
+self-refresh entry in self-refresh, a self-refresh exit outside self-refresh,
+and a switch to SP 3. A ``CMD`` write with OP 0 or with ``PSTRB[0]`` low is
+ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
 
 .. list-table::
    :header-rows: 1
@@ -772,7 +830,7 @@ initialization, or when it belongs to the active set point after
    * - 0x020
      - REFCFG
      - RW
-     - [4:0] SETTLE, two's complement credit (0)
+     - [4:0] SETTLE, two's complement credit, -8 to +6 (0)
    * - 0x024
      - ERRCFG_WINDOW
      - RW
