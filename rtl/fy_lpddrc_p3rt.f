@@ -42,6 +42,7 @@ rtl/regs/fy_regs_port_cdc.sv
 rtl/regs/fy_regs.sv
 rtl/fsw/fy_fsw_hs.sv
 rtl/fsw/fy_fsw_pd.sv
+rtl/fsw/fy_fsw_budget.sv
 rtl/fsw/fy_fsw.sv
 rtl/core/fy_lpddrc.sv
 rtl/top/fy_lpddrc_p3rt.sv

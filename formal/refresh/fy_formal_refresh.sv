@@ -14,6 +14,7 @@ module fy_formal_refresh
     input  logic                 refab_done_i,
     input  logic    [       4:0] settle_level_i,
     input  logic                 settle_i,
+    input  logic                 hold_i,
     input  logic                 self_refresh_i,
     output logic                 pending_o,
     output logic                 urgent_o,
@@ -63,6 +64,7 @@ module fy_formal_refresh
       .refab_done_i  (refab_done_i),
       .settle_level_i(settle_level_i),
       .settle_i      (settle_i),
+      .hold_i        (hold_i),
       .settled_o     (settled_o),
       .self_refresh_i(self_refresh_i)
   );
@@ -194,6 +196,11 @@ module fy_formal_refresh
       if (self_refresh_i && !self_refresh_q) begin
         assume (settle_q && settled_seen_q);
       end
+
+      // A hold window may come at any time outside a settle. Its length
+      // against the level is the switch rule, which is not modelled, so
+      // self-refresh is still entered straight from the settle.
+      assume (!(hold_i && settle_i));
     end
   end
 
@@ -203,6 +210,9 @@ module fy_formal_refresh
       a_credit_range : assert ((credit >= CreditMin) && (credit <= CreditMax));
       if (enabled_q && !self_refresh_i && (credit == CreditMax)) begin
         a_urgent_at_top : assert (urgent_o);
+      end
+      if (hold_i && !(credit == CreditMax)) begin
+        a_hold_quiet : assert (!pending_o && !pullin_o && !all_o);
       end
       if (SERVE_BOUND != 0) begin
         if (enabled_q) begin

@@ -19,6 +19,7 @@ module fy_formal_refresh_tb;
   logic                 refab_done;
   logic    [       4:0] settle_level;
   logic                 settle;
+  logic                 hold;
   logic                 self_refresh;
   logic                 pending;
   logic                 urgent;
@@ -40,6 +41,7 @@ module fy_formal_refresh_tb;
       .refab_done_i  (refab_done),
       .settle_level_i(settle_level),
       .settle_i      (settle),
+      .hold_i        (hold),
       .self_refresh_i(self_refresh),
       .pending_o     (pending),
       .urgent_o      (urgent),
@@ -55,6 +57,8 @@ module fy_formal_refresh_tb;
   int unsigned run_cycles;
   int unsigned sr_left;
   int unsigned hold_settled;
+  int unsigned hold_left;
+  int unsigned count_hold;
   int unsigned count_refpb;
   int unsigned count_refab;
   int unsigned count_sr;
@@ -68,11 +72,16 @@ module fy_formal_refresh_tb;
     refab_done = 1'b0;
     if (!rst_n) begin
       settle       = 1'b0;
+      hold         = 1'b0;
+      hold_left    = 0;
       self_refresh = 1'b0;
       sr_left      = 0;
     end else if (self_refresh) begin
       if (sr_left == 0) begin
         self_refresh = 1'b0;
+        hold         = 1'b1;
+        hold_left    = $urandom_range(0, 60);
+        count_hold++;
       end else begin
         sr_left--;
         if ($urandom_range(0, 99) < 10) begin
@@ -80,8 +89,12 @@ module fy_formal_refresh_tb;
         end
       end
     end else begin
-      // settle, then self-refresh once the last cycle saw the level
-      if (!settle && ($urandom_range(0, 999) < 8)) begin
+      // settle, then self-refresh once the last cycle saw the level, and a
+      // hold window after it
+      if (hold) begin
+        if (hold_left == 0) hold = 1'b0;
+        else hold_left--;
+      end else if (!settle && ($urandom_range(0, 999) < 8)) begin
         settle       = 1'b1;
         settle_level = 5'($urandom_range(0, 15) - 8);
         hold_settled = $urandom_range(0, 6);
@@ -131,6 +144,7 @@ module fy_formal_refresh_tb;
     count_refpb     = 0;
     count_refab     = 0;
     count_sr        = 0;
+    count_hold      = 0;
     count_urgent    = 0;
     timing          = '0;
     timing.t_refipb = REFI_W'($urandom_range(3, 6));
@@ -157,9 +171,10 @@ module fy_formal_refresh_tb;
       end
     end
 
-    $display("refreshes: REFpb %0d REFab %0d urgent %0d, self-refresh %0d", count_refpb,
-             count_refab, count_urgent, count_sr);
-    if ((count_refpb == 0) || (count_refab == 0) || (count_urgent == 0) || (count_sr == 0)) begin
+    $display("refreshes: REFpb %0d REFab %0d urgent %0d, self-refresh %0d, hold windows %0d",
+             count_refpb, count_refab, count_urgent, count_sr, count_hold);
+    if ((count_refpb == 0) || (count_refab == 0) || (count_urgent == 0) || (count_sr == 0) ||
+        (count_hold == 0)) begin
       $display("TEST FAILED: a refresh case never appeared");
       $fatal(1);
     end

@@ -98,6 +98,8 @@ module fy_lpddrc
   logic                                              admit_stop;
   logic                                              hold;
   logic                                              ref_settle;
+  logic                                              ref_hold;
+  logic         [             4:0]                   ref_level;
   logic                                              self_refresh;
   logic                                              switch_busy;
   logic                                              self_refresh_state;
@@ -358,8 +360,9 @@ module fy_lpddrc
         .all_o         (ref_all),
         .done_i        (ref_done),
         .refab_done_i  (refab_done),
-        .settle_level_i(cfg.ref_settle),
+        .settle_level_i(ref_level),
         .settle_i      (ref_settle),
+        .hold_i        (ref_hold),
         .settled_o     (ref_settled[c]),
         .self_refresh_i(self_refresh)
     );
@@ -467,6 +470,8 @@ module fy_lpddrc
       .port_reset_busy_i   (|port_reset_busy),
       .status_busy_i       (status_busy),
       .ref_settle_o        (ref_settle),
+      .ref_level_o         (ref_level),
+      .ref_hold_o          (ref_hold),
       .ref_settled_i       (ref_settled),
       .ref_due_i           (ref_due),
       .self_refresh_o      (self_refresh),

@@ -30,14 +30,13 @@ module fy_fsw
     input  logic        [NUM_CHANNELS-1:0] inj_ready_i,
     input  logic        [NUM_CHANNELS-1:0] q_empty_i,
     input  logic        [NUM_CHANNELS-1:0] inflight_i,
-    // Every self-refresh entry is preceded by PREAB, so bank state is not needed.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_CHANNELS-1:0] banks_idle_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           ports_idle_i,
     input  logic                           port_reset_busy_i,
     input  logic                           status_busy_i,         // status or event not yet in pclk
     output logic                           ref_settle_o,
+    output logic        [             4:0] ref_level_o,           // two's complement
+    output logic                           ref_hold_o,            // refresh only at the limit
     input  logic        [NUM_CHANNELS-1:0] ref_settled_i,
     input  logic        [NUM_CHANNELS-1:0] ref_due_i,
     output logic                           self_refresh_o,
@@ -131,6 +130,10 @@ module fy_fsw
   logic                           table_req_d;
   logic                           ref_settle_q;
   logic                           ref_settle_d;
+  logic                           ref_hold_q;
+  logic                           ref_hold_d;
+  logic                           budget_start_q;
+  logic                           budget_start_d;
   logic                           self_refresh_q;
   logic                           self_refresh_d;
   logic                           busy_q;
@@ -190,18 +193,19 @@ module fy_fsw
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_pd
     fy_fsw_pd u_pd (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .enable_i   (pd_enable),
-        .leave_i    (pd_leave),
-        .idle_i     (q_empty_i[c] && !inflight_i[c] && ports_idle_i),
-        .ref_due_i  (ref_due_i[c]),
-        .pd_idle_i  (cfg_i.pd_idle),
-        .inj_valid_o(pd_valid[c]),
-        .inj_cmd_o  (pd_cmd[c]),
-        .inj_ready_i(inj_ready_i[c] && !inject_state),
-        .down_o     (pd_down[c]),
-        .active_o   (pd_active[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .enable_i      (pd_enable),
+        .leave_i       (pd_leave),
+        .idle_i        (q_empty_i[c] && !inflight_i[c] && ports_idle_i),
+        .banks_closed_i(banks_idle_i[c]),
+        .ref_due_i     (ref_due_i[c]),
+        .pd_idle_i     (cfg_i.pd_idle),
+        .inj_valid_o   (pd_valid[c]),
+        .inj_cmd_o     (pd_cmd[c]),
+        .inj_ready_i   (inj_ready_i[c] && !inject_state),
+        .down_o        (pd_down[c]),
+        .active_o      (pd_active[c])
     );
   end
 
@@ -253,6 +257,27 @@ module fy_fsw
       end
     end
   end
+
+  // SETTLE LEVEL
+  logic        budget_done;
+  logic [ 4:0] budget_level;
+  logic [15:0] budget_before;
+  logic [15:0] budget_after;
+
+  fy_fsw_budget u_budget (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (budget_start_q),
+      .self_refresh_i(sr_mode_q),
+      .timing_now_i  (timing_q),
+      .timing_next_i (sr_mode_q ? timing_q : next_timing_q),
+      .mrw_i         (mrw_q),
+      .settle_i      (cfg_i.ref_settle),
+      .done_o        (budget_done),
+      .level_o       (budget_level),
+      .before_sum_o  (budget_before),
+      .after_sum_o   (budget_after)
+  );
 
   // COMMAND SELECTION
   logic [SP_W-1:0] step_target;
@@ -317,6 +342,8 @@ module fy_fsw
     hold_d         = hold_q;
     table_req_d    = table_req_q;
     ref_settle_d   = ref_settle_q;
+    ref_hold_d     = ref_hold_q;
+    budget_start_d = 1'b0;
     self_refresh_d = self_refresh_q;
     busy_d         = busy_q;
     wm_timeout_d   = wm_timeout_q;
@@ -359,9 +386,10 @@ module fy_fsw
           busy_d      = 1'b0;
           state_d     = init_q ? S_INIT_WAIT : S_IDLE;
         end else if (table_valid_i) begin
-          next_timing_d = table_timing_i;
-          mrw_d         = table_mrw_i;
-          count_d       = '0;
+          next_timing_d  = table_timing_i;
+          mrw_d          = table_mrw_i;
+          count_d        = '0;
+          budget_start_d = !init_q;
           if (init_q) begin
             phy_type_d = PHY_REQ_INIT;
             state_d    = S_PHY_RAISE;
@@ -388,7 +416,7 @@ module fy_fsw
       end
 
       S_QUIET: begin
-        if (quiet) begin
+        if (quiet && budget_done) begin
           ref_settle_d = 1'b1;
           state_d      = S_SETTLE;
         end
@@ -396,7 +424,9 @@ module fy_fsw
 
       S_SETTLE: begin
         if (&ref_settled_i) begin
-          state_d = S_PREAB;
+          ref_settle_d = 1'b0;
+          ref_hold_d   = 1'b1;
+          state_d      = S_PREAB;
         end
       end
 
@@ -431,7 +461,6 @@ module fy_fsw
       S_SRE: begin
         if (inj_all) begin
           self_refresh_d = 1'b1;
-          ref_settle_d   = 1'b0;
           // The request rises a cycle later, because the SRE leaves the
           // scheduler one cycle after its ready and the PHY takes no command
           // during the handshake.
@@ -569,12 +598,13 @@ module fy_fsw
           step_d = 1'b0;
         end
         if (sr_go || (sw_go && (sw_q.op == SW_SR_ENTER))) begin
-          sw_valid_d   = sw_go ? 1'b0 : sw_valid_q;
-          sr_mode_d    = 1'b1;
-          target_d     = cur_sp_q;
-          admit_stop_d = 1'b1;
-          hold_d       = 1'b0;
-          state_d      = S_QUIET;
+          sw_valid_d     = sw_go ? 1'b0 : sw_valid_q;
+          sr_mode_d      = 1'b1;
+          budget_start_d = 1'b1;
+          target_d       = cur_sp_q;
+          admit_stop_d   = 1'b1;
+          hold_d         = 1'b0;
+          state_d        = S_QUIET;
         end else if (step_go || sw_go) begin
           target_d = step_go ? step_target : sw_q.sp;
           if (step_go) begin
@@ -616,6 +646,10 @@ module fy_fsw
       busy_d              = 1'b0;
       event_d.switch_done = 1'b1;
       state_d             = S_IDLE;
+    end
+
+    if (state_d == S_IDLE) begin
+      ref_hold_d = 1'b0;
     end
 
     // A new step starts with no channel done.
@@ -672,6 +706,8 @@ module fy_fsw
       hold_q         <= 1'b0;
       table_req_q    <= 1'b0;
       ref_settle_q   <= 1'b0;
+      ref_hold_q     <= 1'b0;
+      budget_start_q <= 1'b0;
       self_refresh_q <= 1'b0;
       busy_q         <= 1'b0;
       wm_timeout_q   <= 1'b0;
@@ -702,6 +738,8 @@ module fy_fsw
       hold_q         <= hold_d;
       table_req_q    <= table_req_d;
       ref_settle_q   <= ref_settle_d;
+      ref_hold_q     <= ref_hold_d;
+      budget_start_q <= budget_start_d;
       self_refresh_q <= self_refresh_d;
       busy_q         <= busy_d;
       wm_timeout_q   <= wm_timeout_d;
@@ -732,6 +770,8 @@ module fy_fsw
   assign inj_valid_o          = inject_state ? inj_valid : pd_valid;
   assign inj_cmd_o            = inject_state ? {NUM_CHANNELS{inj_cmd}} : pd_cmd;
   assign ref_settle_o         = ref_settle_q;
+  assign ref_level_o          = budget_level;
+  assign ref_hold_o           = ref_hold_q;
   assign self_refresh_o       = self_refresh_q;
   assign clk_sp_o             = target_q;
   assign clk_stop_o           = stop_q;
@@ -743,7 +783,29 @@ module fy_fsw
   assign wm_timeout_o         = wm_timeout_q;
   assign event_o              = event_q;
 
+  // HOLD WINDOW LENGTH
+  // Cycles counted in refresh intervals between the settle and admission,
+  // kept for the check that the settle level covers them.
+  logic [15:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles_q <= '0;
+    end else if (!ref_hold_q || self_refresh_q) begin
+      hold_cycles_q <= '0;
+    end else if (hold_cycles_q != '1) begin
+      hold_cycles_q <= hold_cycles_q + 1'b1;
+    end
+  end
+
   // ASSERTIONS
+  `FY_ASSERT(a_settle_after_budget, (state_q == S_SETTLE) |-> budget_done, clk_i, rst_ni)
+  `FY_ASSERT(a_before_within_budget,
+             (state_q == S_SRE) && inj_all |-> 17'(hold_cycles_q) + 17'd2 <= 17'(budget_before),
+             clk_i, rst_ni)
+  `FY_ASSERT(a_after_within_budget, resume |-> 17'(hold_cycles_q) + 17'd2 <= 17'(budget_after),
+             clk_i, rst_ni)
+  `FY_ASSERT(a_hold_not_settle, !(ref_hold_o && ref_settle_o), clk_i, rst_ni)
   `FY_ASSERT(a_table_sp_stable, table_req_o && $past(table_req_o) |-> $stable(table_sp_o), clk_i,
              rst_ni)
   `FY_ASSERT(a_clk_data_stable, clk_req_o || !clk_released |-> $stable(clk_sp_o), clk_i, rst_ni)

@@ -25,11 +25,12 @@ package fy_fsw_pkg;
     S_SR_IDLE   = 5'd20   // self-refresh, clock stop handshake complete
   } fsw_state_e;
 
-  typedef enum logic [1:0] {
-    PD_ACTIVE = 2'd0,
-    PD_ENTER  = 2'd1,
-    PD_DOWN   = 2'd2,
-    PD_EXIT   = 2'd3
+  typedef enum logic [2:0] {
+    PD_ACTIVE = 3'd0,
+    PD_ENTER  = 3'd1,
+    PD_DOWN   = 3'd2,
+    PD_EXIT   = 3'd3,
+    PD_CLOSE  = 3'd4   // PREAB of banks left open
   } pd_state_e;
 
   typedef enum logic [1:0] {

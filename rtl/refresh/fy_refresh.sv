@@ -22,6 +22,7 @@ module fy_refresh
     // SEQUENCER
     input  logic    [       4:0] settle_level_i,
     input  logic                 settle_i,
+    input  logic                 hold_i,          // settled, until admission opens
     output logic                 settled_o,
     input  logic                 self_refresh_i
 );
@@ -165,17 +166,21 @@ module fy_refresh
   // REQUESTS
   // While settling, every refresh above the level is marked urgent, so the
   // scheduler closes a bank that a held queue would otherwise keep open.
+  // Once settled, a refresh goes out only at the postpone limit, so none
+  // falls between the MRW entries of the switch.
   logic                    active;
+  logic                    at_limit;
   logic                    above_level;
   logic signed [CreditW:0] excess;
 
   assign active = enable_q && !self_refresh_i;
+  assign at_limit = credit_q == CreditMax;
   assign excess = (CreditW + 1)'(credit_q) - (CreditW + 1)'(level_q);
-  assign above_level = settle_i && (excess > 0);
+  assign above_level = settle_i && !hold_i && (excess > 0);
 
-  assign pending_o = active && ((credit_q > 0) || above_level);
-  assign urgent_o = active && ((credit_q == CreditMax) || above_level);
-  assign pullin_o = active && (credit_q > CreditMin);
+  assign pending_o = active && (hold_i ? at_limit : ((credit_q > 0) || above_level));
+  assign urgent_o = active && (at_limit || above_level);
+  assign pullin_o = active && (!hold_i || at_limit) && (credit_q > CreditMin);
   assign all_o = active && above_level && (excess >= RefabExcess);
   assign bank_o = BANK_W'(bank_q);
   assign settled_o = settle_i && (!enable_q || !above_level);
@@ -185,6 +190,7 @@ module fy_refresh
   `FY_ASSERT(a_no_postpone_past_max, !(tick && (credit_q == CreditMax) && !refpb && !refab), clk_i,
              rst_ni)
   `FY_ASSERT(a_refpb_allowed, refpb |-> pullin_o, clk_i, rst_ni)
+  `FY_ASSERT(a_hold_at_limit, hold_i && (refpb || refab) |-> credit_q == CreditMax, clk_i, rst_ni)
   `FY_ASSERT(a_one_refresh, !(done_i && refab_done_i), clk_i, rst_ni)
   `FY_ASSERT(a_no_refresh_in_sr, !(self_refresh_i && (done_i || refab_done_i)), clk_i, rst_ni)
 

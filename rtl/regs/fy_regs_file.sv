@@ -88,6 +88,7 @@ module fy_regs_file
   logic                         mapped;
   logic                         table_refused;
   logic                         cmd_refused;
+  logic                         range_refused;
   logic       [      REG_W-1:0] read_word;
   logic       [      REG_W-1:0] byte_mask;
   logic       [      REG_W-1:0] merged;
@@ -123,6 +124,45 @@ module fy_regs_file
   assign table_refused = (hit_timing && table_protect_i[timing_sp])
       || (hit_mrw && table_protect_i[mrw_sp]);
   assign cmd_refused = hit_ctrl && (word == WORD_ADDR_W'(W_CMD)) && cmd_pending_i;
+
+  // RANGE CHECKS
+  // A settle level of +7 or below -8 is refused, and so is a tXSR that spans
+  // more refresh intervals than a switch can settle for.
+  localparam int unsigned XsrMargin = 16;
+  localparam int unsigned XsrIntervals = 7;
+  localparam int unsigned SpanW = REFI_W + 3;
+
+  logic [TIMER_W-1:0] xsr_new;
+  logic [ REFI_W-1:0] refi_new;
+  logic [  SpanW-1:0] xsr_span;
+  logic [  SpanW-1:0] refi_span;
+  logic               settle_refused;
+  logic               xsr_refused;
+
+  always_comb begin
+    xsr_new  = '0;
+    refi_new = '0;
+    for (int unsigned s = 0; s < NUM_SP; s++) begin
+      if (timing_sp == SP_W'(s)) begin
+        xsr_new  = timing_q[s].t_xsr;
+        refi_new = timing_q[s].t_refipb;
+      end
+    end
+    if (block_word == 5'(TIMING_XSR)) begin
+      xsr_new = merged[TIMER_W-1:0];
+    end
+    if (block_word == 5'(TIMING_REFIPB)) begin
+      refi_new = merged[REFI_W-1:0];
+    end
+  end
+
+  assign xsr_span = SpanW'(xsr_new) + SpanW'(XsrMargin);
+  assign refi_span = SpanW'(refi_new) * SpanW'(XsrIntervals);
+  assign settle_refused = hit_ctrl && (word == WORD_ADDR_W'(W_REFCFG))
+      && ((merged[4:0] == 5'd7) || (merged[4:3] == 2'b10));
+  assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
+      || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
+  assign range_refused = settle_refused || xsr_refused;
 
   always_comb begin
     for (int unsigned b = 0; b < REG_W / 8; b++) begin
@@ -253,7 +293,7 @@ module fy_regs_file
   // WRITES
   logic write_ok;
 
-  assign write_ok = write && mapped && !table_refused && !cmd_refused;
+  assign write_ok = write && mapped && !table_refused && !cmd_refused && !range_refused;
 
   always_comb begin
     cfg_d           = cfg_q;
@@ -382,8 +422,9 @@ module fy_regs_file
     if (write_ok && hit_ctrl && (word == WORD_ADDR_W'(W_INT_STATUS))) begin
       int_status_d = int_status_q & ~(pwdata_i[INT_BITS-1:0] & byte_mask[INT_BITS-1:0]);
     end
-    int_status_d = int_status_d | {event_i.sw_cmd_refused, event_i.init_done,
-                                   event_i.step_down, event_i.switch_done};
+    // A CMD write refused on the bus counts as a refused command too.
+    int_status_d = int_status_d | {event_i.sw_cmd_refused || (write && cmd_refused),
+                                   event_i.init_done, event_i.step_down, event_i.switch_done};
   end
 
   always_ff @(posedge pclk_i or negedge rst_ni) begin
@@ -411,15 +452,16 @@ module fy_regs_file
   end
 
   // OUTPUTS
-  assign prdata_o         = (access && !pwrite_i) ? read_word : '0;
-  assign pready_o         = 1'b1;
-  assign pslverr_o        = access && (!mapped || (pwrite_i && (table_refused || cmd_refused)));
-  assign irq_o            = irq_q;
-  assign cfg_o            = cfg_q;
-  assign port_cfg_o       = port_q;
-  assign timing_o         = timing_q;
-  assign mrw_o            = mrw_q;
-  assign acfg_o           = acfg_q;
+  assign prdata_o = (access && !pwrite_i) ? read_word : '0;
+  assign pready_o = 1'b1;
+  assign pslverr_o = access && (!mapped || (pwrite_i && (table_refused || cmd_refused
+      || range_refused)));
+  assign irq_o = irq_q;
+  assign cfg_o = cfg_q;
+  assign port_cfg_o = port_q;
+  assign timing_o = timing_q;
+  assign mrw_o = mrw_q;
+  assign acfg_o = acfg_q;
 
   assign snapshot_clear_o = counter_clear_d;
 
@@ -428,6 +470,10 @@ module fy_regs_file
   `FY_ASSERT_KNOWN(a_irq_known, irq_o, pclk_i, rst_ni)
   `FY_ASSERT(a_refused_write_ignored, write && pslverr_o |=> $stable(timing_q) && $stable(mrw_q),
              pclk_i, rst_ni)
+  `FY_ASSERT(a_refused_settle_kept, write && settle_refused |=> $stable(cfg_q.ref_settle), pclk_i,
+             rst_ni)
+  `FY_ASSERT(a_refused_cmd_flagged, write && cmd_refused |=> int_status_q[INT_CMD_REFUSED], pclk_i,
+             rst_ni)
 
   for (genvar s = 0; s < NUM_SP; s++) begin : g_protect_check
     `FY_ASSERT(a_protected_timing_stable, $past(table_protect_i[s]) |-> $stable(timing_q[s]),

@@ -6,6 +6,8 @@ package fy_regs_pkg;
   localparam int unsigned REG_W = 32;
   localparam int unsigned WORD_ADDR_W = 10;
   localparam int unsigned TIMING_REGS = 21;
+  localparam int unsigned TIMING_XSR = 18;  // register index of tXSR
+  localparam int unsigned TIMING_REFIPB = 20;
 
   typedef enum logic [WORD_ADDR_W-1:0] {
     W_CTRL        = 10'h000,
@@ -49,6 +51,7 @@ package fy_regs_pkg;
 
   // INTERRUPT BITS
   localparam int unsigned INT_BITS = 4;
+  localparam int unsigned INT_CMD_REFUSED = 3;
 
   // CTRL RESET
   localparam ctrl_cfg_t CTRL_CFG_RESET = '{

@@ -108,6 +108,9 @@ module tb_fy_fsw;
   logic        [NUM_CHANNELS-1:0] q_empty = '1;
   logic        [NUM_CHANNELS-1:0] inflight = '0;
   logic                           ref_settle;
+  logic        [             4:0] ref_level;
+  logic                           ref_hold;
+  logic        [NUM_CHANNELS-1:0] banks_idle = '1;
   logic        [NUM_CHANNELS-1:0] ref_settled = '0;
   logic                           self_refresh;
   logic        [NUM_CHANNELS-1:0] step_down = '0;
@@ -149,11 +152,13 @@ module tb_fy_fsw;
       .inj_ready_i         (inj_ready),
       .q_empty_i           (q_empty),
       .inflight_i          (inflight),
-      .banks_idle_i        ('1),
+      .banks_idle_i        (banks_idle),
       .ports_idle_i        (ports_idle),
       .port_reset_busy_i   (port_reset_busy),
       .status_busy_i       (status_busy),
       .ref_settle_o        (ref_settle),
+      .ref_level_o         (ref_level),
+      .ref_hold_o          (ref_hold),
       .ref_settled_i       (ref_settled),
       .ref_due_i           (ref_due),
       .self_refresh_o      (self_refresh),
@@ -308,6 +313,7 @@ module tb_fy_fsw;
     logic pde_valid_past = 1'b0;
     logic ref_due_past = 1'b0;
     logic idle_past = 1'b0;
+    longint idle_since = 0;  // first cycle of the current idle stretch
 
     always @(posedge cclk or negedge rst_n) begin
       if (!rst_n) begin
@@ -352,7 +358,12 @@ module tb_fy_fsw;
         if (inj_valid[c] && (inj_cmd[c].cmd == CMD_PDE) && !pde_valid_past) begin
           check(!ref_due_past && idle_past, $sformatf(
                 "ch%0d: PDE raised with a refresh due or the channel busy", c));
+          check(cycle - idle_since >= longint'(cfg.pd_idle), $sformatf(
+                "ch%0d: PDE %0d cycles into the idle time, PD_IDLE %0d", c, cycle - idle_since,
+                cfg.pd_idle));
+          check(banks_idle[c], $sformatf("ch%0d: PDE with a bank open", c));
         end
+        if ((q_empty[c] && !inflight[c] && ports_idle) && !idle_past) idle_since <= cycle;
         pde_valid_past <= inj_valid[c] && (inj_cmd[c].cmd == CMD_PDE);
         ref_due_past   <= ref_due[c];
         idle_past      <= q_empty[c] && !inflight[c] && ports_idle;
@@ -362,6 +373,8 @@ module tb_fy_fsw;
             check(!inflight[c] && (hold || q_empty[c]), $sformatf(
                   "ch%0d: %s with the channel not quiet", c, inj_cmd[c].cmd.name()));
           end
+          // Banks close once the PREAB is taken
+          if (inj_cmd[c].cmd == CMD_PREAB) banks_idle[c] <= 1'b1;
           if (inj_cmd[c].cmd == CMD_PDE) begin
             in_pd[c]    <= 1'b1;
             hold_off[c] <= t_cke;
@@ -445,6 +458,58 @@ module tb_fy_fsw;
         ref_settled = '0;
       end
     end
+  end
+
+  // SETTLE LEVEL
+  // Level of the switch rule from the tables of both set points and
+  // REFCFG.SETTLE: Na and Nb intervals of tREFIpb cover the waits before and
+  // after the clock change, with 4 cycles per MRW entry and 16 per phase.
+  function automatic int rule_intervals(input int unsigned length, input int unsigned refi);
+    if (refi == 0) refi = 1;
+    return int'((length + refi - 1) / refi);
+  endfunction
+
+  function automatic int rule_level(input timing_t now, input timing_t next, input mrw_table_t mrw,
+                                    input bit sr_entry, input logic [4:0] settle);
+    int unsigned span_before;
+    int unsigned span_after;
+    int          level;
+    span_before = int'(now.t_rp) + 16;
+    span_after  = int'(next.t_xsr) + 16;
+    for (int n = 0; n < MRW_ENTRIES; n++) begin
+      if (!sr_entry && mrw[n].valid && mrw[n].after) begin
+        span_after += int'(next.t_mrw) + int'(next.t_mrd) + int'(mrw[n].delay) + 4;
+      end else if (!sr_entry && mrw[n].valid) begin
+        span_before += int'(now.t_mrw) + int'(now.t_mrd) + int'(mrw[n].delay) + 4;
+      end
+    end
+    level = 6 - rule_intervals(span_before, now.t_refipb) - rule_intervals(span_after, next.t_refipb);
+    if (int'($signed(settle)) < level) level = int'($signed(settle));
+    if (level < -8) level = -8;
+    if (level > 6) level = 6;
+    return level;
+  endfunction
+
+  logic        settle_past = 1'b0;
+  int unsigned level_checks = 0;
+  int unsigned hold_mrws = 0;
+
+  always @(posedge cclk) begin
+    if (rst_n && ref_settle && !settle_past) begin
+      int expected;
+      expected = rule_level(timing, switch_busy ? sp_timing[table_sp] : timing,
+                            sp_mrw[table_sp], !switch_busy, cfg.ref_settle);
+      check(int'($signed(ref_level)) == expected, $sformatf(
+            "settle level %0d, rule gives %0d (SETTLE %0d)", $signed(ref_level), expected,
+            $signed(cfg.ref_settle)));
+      level_checks++;
+    end
+    // No refresh between the MRW entries of a switch
+    if (rst_n && switch_busy && inj_valid[0] && inj_ready[0] && inj_cmd[0].cmd == CMD_MRW) begin
+      check(ref_hold && !ref_settle, "MRW of a switch outside the refresh hold");
+      hold_mrws++;
+    end
+    settle_past <= rst_n && ref_settle;
   end
 
   // HANDSHAKE MONITORS
@@ -676,6 +741,7 @@ module tb_fy_fsw;
     int unsigned dones;
     string       what;
     from_sp = cur_sp;
+    cfg.ref_settle = 5'($urandom_range(14) - 8);
     what = $sformatf(
         "switch %0d SP%0d->SP%0d %s%s",
         switch_count,
@@ -759,29 +825,19 @@ module tb_fy_fsw;
   // last REFpb by PD_IDLE cycles at least. The log may start in power-down.
   function automatic void check_pd_log(input int c, input string what);
     bit     down;
-    longint last_ref;
     down = (issued[c].size() > 0) && (issued[c][0].cmd == CMD_PDX);
-    last_ref = -1;
     foreach (issued[c][i]) begin
       unique case (issued[c][i].cmd)
         CMD_PDE: begin
           check(!down, $sformatf("%s ch%0d: PDE in power-down", what, c));
-          if (last_ref >= 0) begin
-            check(issued[c][i].cycle - last_ref >= longint'(cfg.pd_idle), $sformatf(
-                  "%s ch%0d: PDE %0d cycles after REFpb, PD_IDLE %0d",
-                  what,
-                  c,
-                  issued[c][i].cycle - last_ref,
-                  cfg.pd_idle
-                  ));
-          end
           down = 1'b1;
         end
         CMD_PDX: begin
           check(down, $sformatf("%s ch%0d: PDX outside power-down", what, c));
           down = 1'b0;
         end
-        CMD_REFPB: last_ref = issued[c][i].cycle;
+        CMD_REFPB: ;
+        CMD_PREAB: check(!down, $sformatf("%s ch%0d: PREAB in power-down", what, c));
         default:
         check(1'b0, $sformatf("%s ch%0d: %s in a power-down test", what, c, issued[c][i].cmd.name()
               ));
@@ -841,6 +897,54 @@ module tb_fy_fsw;
     $display("%0t: long power-down, %0d intervals of %0d cycles, PD_IDLE %0d, PDE %0d %0d", $time,
              intervals, timing.t_refipb, cfg.pd_idle, count_cmd(0, CMD_PDE), count_cmd(1, CMD_PDE));
     pd_teardown();
+  endtask
+
+  // RE-ENTRY WITH OPEN BANKS
+  // PD_IDLE above tREFIpb and every bank left open: one PREAB half-way
+  // through the idle time, PDE at PD_IDLE, and after that a new PDE as soon
+  // as each due REFpb has gone.
+  localparam int unsigned ReentryMax = 48;  // tXP, injection waits and the REFpb
+
+  task automatic test_pd_reentry();
+    int unsigned intervals;
+    int unsigned pd_idle;
+    longint      start;
+    int          first_pde;
+    intervals = $urandom_range(8, 5);
+    pd_idle = timing.t_refipb + $urandom_range(timing.t_refipb, 1);
+    #1;
+    banks_idle = '0;
+    pd_setup(pd_idle);
+    start = cycle;
+    `WAIT_FOR("power-down", power_down === 2'b11)
+    wait_cycles(intervals * timing.t_refipb);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check_pd_log(c, "re-entry");
+      check(count_cmd(c, CMD_PREAB) == 1, $sformatf(
+            "ch%0d: %0d PREAB in one idle stretch", c, count_cmd(c, CMD_PREAB)));
+      first_pde = -1;
+      foreach (issued[c][i]) begin
+        if (issued[c][i].cmd == CMD_PREAB) begin
+          check(issued[c][i].cycle - start >= longint'(pd_idle / 2), $sformatf(
+                "ch%0d: PREAB %0d cycles into the idle time, PD_IDLE %0d", c,
+                issued[c][i].cycle - start, pd_idle));
+        end
+        if (issued[c][i].cmd == CMD_PDE && first_pde < 0) first_pde = i;
+        if (first_pde >= 0 && issued[c][i].cmd == CMD_REFPB && i + 1 < issued[c].size()) begin
+          check(issued[c][i+1].cmd == CMD_PDE && issued[c][i+1].cycle - issued[c][i].cycle
+                <= ReentryMax, $sformatf("ch%0d: no PDE within %0d cycles of a REFpb", c,
+                ReentryMax));
+        end
+      end
+      check(count_cmd(c, CMD_PDE) >= intervals - 1, $sformatf(
+            "ch%0d: %0d PDE in %0d refresh intervals, PD_IDLE %0d", c, count_cmd(c, CMD_PDE),
+            intervals, pd_idle));
+    end
+    $display("%0t: re-entry, %0d intervals of %0d cycles, PD_IDLE %0d, PDE %0d %0d", $time,
+             intervals, timing.t_refipb, pd_idle, count_cmd(0, CMD_PDE), count_cmd(1, CMD_PDE));
+    pd_teardown();
+    #1;
+    banks_idle = '1;
   endtask
 
   task automatic test_power_down();
@@ -1494,9 +1598,21 @@ module tb_fy_fsw;
         run_init($urandom_range(2));
         test_pd_race();
       end
+      "pd_reentry": begin
+        run_init($urandom_range(2));
+        test_pd_reentry();
+      end
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
-    if (test inside {"pd_refresh", "pd_race"}) check_switch_handshakes("switch after power-down");
+    if (test inside {"pd_refresh", "pd_race", "pd_reentry"}) begin
+      check_switch_handshakes("switch after power-down");
+    end
+    if (test == "main") begin
+      check(level_checks > 0 && hold_mrws > 0, $sformatf(
+            "%0d settle levels and %0d MRW in a hold checked", level_checks, hold_mrws));
+    end
+    $display("tb_fy_fsw: %0d settle levels checked, %0d MRW of a switch in the refresh hold",
+             level_checks, hold_mrws);
 
     $display("tb_fy_fsw: %0d switches, overhead max %0d mean %0d cycles (limit %0d)", switch_count,
              overhead_max, (switch_count == 0) ? 0 : overhead_sum / switch_count, OverheadLimit);

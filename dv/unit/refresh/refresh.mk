@@ -5,7 +5,7 @@ UNIT_REFRESH_RTL := rtl/common/fy_pkg.sv rtl/refresh/fy_refresh.sv
 UNIT_REFRESH_TB := dv/unit/refresh/tb_fy_refresh.sv
 UNIT_REFRESH_BIN := $(UNIT_REFRESH_DIR)/obj/Vtb_fy_refresh
 UNIT_REFRESH_SEEDS ?= 1 2 3 4
-UNIT_REFRESH_TESTS := postpone reset
+UNIT_REFRESH_TESTS := postpone reset hold limit
 
 .PHONY: unit-refresh
 

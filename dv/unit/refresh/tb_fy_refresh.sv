@@ -13,13 +13,14 @@ module tb_fy_refresh;
   localparam int CreditLimit = REF_CREDIT_MAX;
   localparam int SettleTop = CreditLimit - 2;
   localparam int unsigned DeadlineIntervals = 33;
-  localparam int unsigned SettleTimeout = 600;  // cycles from settle to settled
+  localparam int unsigned SettleTimeout = 1200;  // cycles from settle to settled, 16 REFpb
   localparam int unsigned MaxErrors = 20;
 
   typedef enum int unsigned {
     PHASE_NORMAL,
     PHASE_SETTLE,
-    PHASE_SELF_REFRESH
+    PHASE_SELF_REFRESH,
+    PHASE_AFTER
   } phase_e;
 
   // SET POINTS
@@ -47,6 +48,7 @@ module tb_fy_refresh;
   logic                 refab_done;
   logic    [       4:0] settle_level;
   logic                 settle;
+  logic                 hold;
   logic                 settled;
   logic                 self_refresh;
 
@@ -66,6 +68,7 @@ module tb_fy_refresh;
       .refab_done_i  (refab_done),
       .settle_level_i(settle_level),
       .settle_i      (settle),
+      .hold_i        (hold),
       .settled_o     (settled),
       .self_refresh_i(self_refresh)
   );
@@ -80,6 +83,9 @@ module tb_fy_refresh;
   int unsigned refab_percent = 30;
   int unsigned urgent_delay_max = 6;
   bit          fixed_mood = 1'b0;
+  int unsigned hold_max = 80;  // cycles of one hold window, before or after self-refresh
+  bit          rule_level = 1'b1;  // settle level from the switch rule, windows supported
+  bit          with_self_refresh = 1'b1;
 
   // ERRORS
   int unsigned errors = 0;
@@ -128,6 +134,8 @@ module tb_fy_refresh;
   int              credit_min = 0;
   int              credit_max = 0;
   int unsigned     round_ups = 0;
+  int unsigned     hold_cycles = 0;
+  int unsigned     hold_at_limit = 0;  // REFpb given in a hold window
 
   function automatic void arm_deadlines();
     for (int b = 0; b < NUM_BANKS_P; b++) last_refresh[b] = now;
@@ -210,16 +218,17 @@ module tb_fy_refresh;
     end
 
     // expected outputs
+    // In a hold window a refresh is asked for only at the postpone limit.
     active = enable_q && !self_refresh;
-    above  = settle && (credit > level_q);
-    if (pending !== (active && (credit > 0 || above))) begin
-      error($sformatf("pending %0b with credit %0d", pending, credit));
+    above  = settle && !hold && (credit > level_q);
+    if (pending !== (active && (hold ? credit >= CreditLimit : (credit > 0 || above)))) begin
+      error($sformatf("pending %0b with credit %0d, hold %0b", pending, credit, hold));
     end
     if (urgent !== (active && (credit >= CreditLimit || above))) begin
       error($sformatf("urgent %0b with credit %0d", urgent, credit));
     end
-    if (pullin !== (active && credit > -CreditLimit)) begin
-      error($sformatf("pull-in %0b with credit %0d", pullin, credit));
+    if (pullin !== (active && (!hold || credit >= CreditLimit) && credit > -CreditLimit)) begin
+      error($sformatf("pull-in %0b with credit %0d, hold %0b", pullin, credit, hold));
     end
     if (all !== (active && above && (credit - level_q >= 3))) begin
       error($sformatf("REFab request %0b with credit %0d, level %0d", all, credit, level_q));
@@ -230,6 +239,11 @@ module tb_fy_refresh;
     if (int'(bank) != model_bank) error($sformatf("bank %0d, expected %0d", bank, model_bank));
 
     schedule();
+    if (hold && active) hold_cycles++;
+    if (hold && done) begin
+      hold_at_limit++;
+      if (credit != CreditLimit) error($sformatf("REFpb in a hold window with credit %0d", credit));
+    end
 
     // deadlines in absolute time
     if (enable_q && deadline_armed) begin
@@ -309,6 +323,34 @@ module tb_fy_refresh;
   int unsigned phase_left = 0;
   int unsigned settle_time = 0;
   bit          settle_done = 1'b0;
+  int unsigned next_sp = 0;
+  int unsigned before_len = 0;
+  int unsigned after_len = 0;
+
+  localparam int unsigned HoldEdge = 4;  // window cycles around the drawn lengths
+
+  function automatic int unsigned intervals(input int unsigned length, input int unsigned refi);
+    return (length + refi - 1) / refi;
+  endfunction
+
+  // Level of the switch rule: the waits span Na intervals before the clock
+  // change and Nb after it, and the level leaves room for them and for the
+  // interval rounded up at SRE.
+  function automatic logic [4:0] draw_switch();
+    int na;
+    int nb;
+    int level;
+    next_sp = (with_self_refresh && $urandom_range(1) == 1) ? $urandom_range(2) : sp;
+    do begin
+      before_len = $urandom_range(0, hold_max);
+      after_len  = $urandom_range(0, hold_max);
+      na = intervals(before_len + HoldEdge, sp_refi[sp]);
+      nb = intervals(after_len + HoldEdge, sp_refi[next_sp]);
+    end while (rule_level && na + nb > 14);
+    level = int'($signed(5'($urandom_range(31))));
+    if (rule_level && level > 6 - na - nb) level = 6 - na - nb;
+    return 5'(level);
+  endfunction
 
   function automatic void set_sp(input int unsigned next);
     sp = next;
@@ -334,7 +376,7 @@ module tb_fy_refresh;
         end else begin
           phase = PHASE_SETTLE;
           settle = 1'b1;
-          settle_level = 5'($urandom_range(31));
+          settle_level = draw_switch();
           settle_time = 0;
           settle_done = 1'b0;
           settles++;
@@ -342,11 +384,15 @@ module tb_fy_refresh;
       end
       PHASE_SETTLE: begin
         settle_time++;
+        // Settled: the MRW entries run in a hold window of up to two
+        // intervals, or of many in the hold test.
         if (settled && !settle_done) begin
           settle_done = 1'b1;
-          phase_left  = $urandom_range(0, 12);
+          settle      = 1'b0;
+          hold        = 1'b1;
+          phase_left  = before_len;
         end
-        if (!settled && settle_time > SettleTimeout) begin
+        if (!settle_done && !settled && settle_time > SettleTimeout) begin
           error("settle did not reach its level");
           settle_time = 0;
         end
@@ -354,23 +400,35 @@ module tb_fy_refresh;
           if (phase_left > 0) begin
             phase_left--;
           end else begin
-            phase = PHASE_SELF_REFRESH;
-            settle = 1'b0;
-            self_refresh = 1'b1;
-            self_refreshes++;
-            phase_left = $urandom_range(2, 400);
+            phase = with_self_refresh ? PHASE_SELF_REFRESH : PHASE_AFTER;
+            self_refresh = with_self_refresh;
+            if (with_self_refresh) self_refreshes++;
+            phase_left = with_self_refresh ? $urandom_range(2, 400) : after_len;
           end
         end
       end
       PHASE_SELF_REFRESH: begin
-        if (phase_left == 1 && $urandom_range(1) == 1) begin
-          set_sp($urandom_range(2));
+        if (phase_left == 1 && next_sp != sp) begin
+          set_sp(next_sp);
           sp_changes++;
         end
         if (phase_left > 0) begin
           phase_left--;
         end else begin
           self_refresh = 1'b0;
+          phase = PHASE_AFTER;
+          phase_left = after_len;
+        end
+      end
+      PHASE_AFTER: begin
+        if (phase_left > 0) begin
+          phase_left--;
+        end else begin
+          // Admission opens with at most seven owed.
+          if (rule_level && credit > CreditLimit - 1) begin
+            error($sformatf("credit %0d when the hold window ends", credit));
+          end
+          hold = 1'b0;
           phase = PHASE_NORMAL;
           phase_left = $urandom_range(300, 4000);
           if (!fixed_mood) new_scheduler_mood();
@@ -402,6 +460,19 @@ module tb_fy_refresh;
         pullin_percent = 0;
         fixed_mood = 1'b1;
       end
+      "hold": begin
+        // Hold windows up to the longest the switch rule supports.
+        hold_max = 700;
+      end
+      "limit": begin
+        // Levels and windows outside the rule and no self-refresh, so the
+        // credit reaches the limit inside a hold window.
+        hold_max = 2000;
+        rule_level = 1'b0;
+        with_self_refresh = 1'b0;
+        pending_percent = 0;
+        fixed_mood = 1'b1;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -414,6 +485,7 @@ module tb_fy_refresh;
     done = 1'b0;
     refab_done = 1'b0;
     settle = 1'b0;
+    hold = 1'b0;
     settle_level = '0;
     self_refresh = 1'b0;
     phase_left = 1000;
@@ -448,6 +520,7 @@ module tb_fy_refresh;
         phase = PHASE_NORMAL;
         phase_left = $urandom_range(100, 2000);
         settle = 1'b0;
+        hold = 1'b0;
         self_refresh = 1'b0;
       end else if (phase == PHASE_NORMAL) begin
         if (disable_left > 0) begin
@@ -470,13 +543,19 @@ module tb_fy_refresh;
         "%0d settles (%0d with REFab), %0d self-refresh periods, %0d set point changes, %0d rounded up",
         settles, settles_by_refab, self_refreshes, sp_changes, round_ups);
     $display("%0d resets, %0d enable drops", resets_done, enable_drops);
+    $display("%0d cycles in hold windows, %0d REFpb at the limit in them", hold_cycles,
+             hold_at_limit);
 
     // Coverage of the cases the test is for
-    if (settles_by_refab == 0 || self_refreshes == 0 || sp_changes == 0 || round_ups == 0) begin
+    if (with_self_refresh && (settles_by_refab == 0 || self_refreshes == 0 || sp_changes == 0 ||
+        round_ups == 0)) begin
       error("REFab, self-refresh, set point change or round-up not exercised");
     end
     if (credit_max != CreditLimit || (test_name != "postpone" && credit_min != -CreditLimit)) begin
       error($sformatf("credit limits not reached (%0d to %0d)", credit_min, credit_max));
+    end
+    if (hold_cycles == 0 || (test_name == "limit" && hold_at_limit == 0)) begin
+      error("no hold window, or no refresh at the limit in the hold test");
     end
     if (test_name == "reset" && (resets_done == 0 || enable_drops == 0)) begin
       error("no reset or enable drop");

@@ -7,6 +7,7 @@ module tb_fy_regs;
   // PARAMETERS
   localparam int unsigned NumPorts = `TB_NUM_PORTS;
   localparam int unsigned RandomAccesses = 3000;
+  int unsigned range_refusals = 0;
   localparam int unsigned CopyTimeout = 2000;  // pclk cycles for a copy to reach cclk
 
   // CLOCKS
@@ -464,15 +465,46 @@ module tb_fy_regs;
     penable = 1'b0;
   endtask
 
-  // Write with the model update and the PSLVERR rule the model predicts.
+  // Range rules of the registers: SETTLE from -8 to +6, and tXSR + 16 at
+  // most seven times tREFIpb in each timing table after the write.
+  function automatic bit range_refused(input int unsigned addr, input logic [31:0] data,
+                                       input logic [3:0] strb);
+    logic [31:0] mask;
+    logic [31:0] after;
+    int          settle;
+    int unsigned sp;
+    int unsigned xsr;
+    int unsigned refi;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    if (!model.exists(addr)) return 1'b0;
+    after = (model[addr] & ~mask) | (data & mask);
+    if (addr == 32'h020) begin
+      settle = int'($signed(after[4:0]));
+      return settle > 6 || settle < -8;
+    end
+    for (sp = 0; sp < NUM_SP; sp++) begin
+      if (addr == 32'h448 + 32'h80 * sp || addr == 32'h450 + 32'h80 * sp) begin
+        xsr  = (addr == 32'h448 + 32'h80 * sp) ? after[7:0] : model[32'h448+32'h80*sp][7:0];
+        refi = (addr == 32'h450 + 32'h80 * sp) ? after[11:0] : model[32'h450+32'h80*sp][11:0];
+        return xsr + 16 > 7 * refi;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Write with the model update and the PSLVERR rule the model predicts. A
+  // CMD write refused on the bus sets CMD_REFUSED.
   task automatic apb_write(input int unsigned addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF, input bit expect_err = 1'b0);
     logic [31:0] rdata;
     logic [31:0] mask;
     bit          err;
+    bit          refused;
+    refused = expect_err || !mapped(addr) || range_refused(addr, data, strb);
+    if (refused && !expect_err && mapped(addr)) range_refusals++;
     apb_access(1'b1, addr, data, strb, rdata, err);
-    check(err == (expect_err || !mapped(addr)), $sformatf(
-          "write 0x%03x PSLVERR %0d, expected %0d", addr, err, expect_err || !mapped(addr)));
+    check(err == refused, $sformatf("write 0x%03x PSLVERR %0d, expected %0d", addr, err, refused));
+    if (err && addr == 32'h008) model[32'h00C][3] = 1'b1;
     if (!err && mapped(addr)) begin
       mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       if (addr == 32'h00C) begin
@@ -666,8 +698,11 @@ module tb_fy_regs;
     apb_write(32'h008, 32'h0000_0021);  // switch to SP2
     apb_read(32'h004, data, err);
     check(data[9], "CMD_PENDING not set after a command");
+    apb_write(32'h00C, 32'hF);
     apb_write(32'h008, 32'h0000_0011, 4'hF, 1'b1);
     check(wake, "wake_o low with a command pending");
+    apb_read(32'h00C, data, err);
+    check(data[3], "CMD_REFUSED not set by a CMD write refused with PSLVERR");
     cclk_run = 1'b1;
     wait_copied();
     apb_read(32'h004, data, err);
@@ -676,13 +711,50 @@ module tb_fy_regs;
     if (cmd_seen.size() == 1) begin
       check(cmd_seen[0].op == SW_SWITCH && cmd_seen[0].sp == 2, "command word differs");
     end
+    apb_write(32'h00C, 32'hF);
     apb_write(32'h008, 32'h0000_0000);
     apb_write(32'h008, 32'h0000_0003, 4'h2);
     wait_copied();
     check(cmd_seen.size() == 1, "a command with OP zero or no byte 0 strobe was sent");
+    apb_read(32'h00C, data, err);
+    check(!data[3], "CMD_REFUSED set by an ignored CMD write");
     apb_write(32'h008, 32'h0000_0002);
     wait_copied();
     check(cmd_seen.size() == 2 && cmd_seen[1].op == SW_SR_ENTER, "self-refresh entry not sent");
+  endtask
+
+  // Range checks at their edges, on a table that is neither locked nor active
+  task automatic test_range_checks();
+    logic [31:0] data;
+    bit          err;
+    int          level;
+    for (int value = 0; value < 32; value++) begin
+      level = (value >= 16) ? value - 32 : value;
+      apb_write(32'h020, 32'(value), 4'hF, 1'b0);
+      apb_read(32'h020, data, err);
+      check(int'($signed(data[4:0])) >= -8 && int'($signed(data[4:0])) <= 6, $sformatf(
+            "SETTLE reads %0d after writing %0d", $signed(data[4:0]), level));
+    end
+    apb_write(32'h020, 32'h0000_0007, 4'h2);  // byte 0 not written, value kept
+    // tREFIpb 10 takes tXSR up to 54
+    apb_write(32'h4C8, 32'd0);
+    apb_write(32'h4D0, 32'd10);
+    apb_write(32'h4C8, 32'd54);
+    apb_read(32'h4C8, data, err);
+    check(data[7:0] == 54, "tXSR 54 with tREFIpb 10 not taken");
+    apb_write(32'h4C8, 32'd55);
+    apb_read(32'h4C8, data, err);
+    check(data[7:0] == 54, "tXSR 55 with tREFIpb 10 taken");
+    apb_write(32'h4D0, 32'd9);
+    apb_read(32'h4D0, data, err);
+    check(data[11:0] == 10, "tREFIpb 9 with tXSR 54 taken");
+    apb_write(32'h4C8, 32'd0);
+    for (int value = 0; value < 4; value++) apb_write(32'h4D0, 32'(value));
+    apb_read(32'h4D0, data, err);
+    check(data[11:0] == 3, "tREFIpb 3 with tXSR 0 not taken");
+    apb_write(32'h4D0, 32'd39);
+    apb_write(32'h4C8, 32'd35);
+    check(range_refusals >= 6, $sformatf("%0d range refusals seen", range_refusals));
   endtask
 
   task automatic test_tables();
@@ -1219,6 +1291,8 @@ module tb_fy_regs;
     test_write_bursts();
     $display("%0t: test_command", $time);
     test_command();
+    $display("%0t: test_range_checks", $time);
+    test_range_checks();
     $display("%0t: test_tables", $time);
     test_tables();
     $display("%0t: test_interrupts", $time);
