@@ -550,7 +550,7 @@ A request or a due refresh that arrives in the cycle of the PDE, or while
 tCKE runs, does not cancel the PDE. The PDX then follows once tCKE has
 passed. One that arrives in the cycle of the PDX or while tXP runs is served
 after tXP, and the channel does not enter power-down again before it has been
-served and ``PD_IDLE`` idle cycles have passed.
+served. After a request, ``PD_IDLE`` idle cycles must also pass again.
 
 Self-refresh is entered for both channels on ``CMD`` (self-refresh entry) or
 after ``SR_IDLE`` idle cycles. Admission stops, the queues drain, the refresh

@@ -152,19 +152,16 @@ yet built, with its reason.
   clock tree's insertion delay (158 ps in fy_fsw, 346 ps in fy_qos). fy_regs
   was in global routing with the earlier settings when this was written. The
   gate-level run from X has not been done.
-- `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
-  the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
-  tREFIpb of 32 cycles at SP1, and channel 1 then owes more than eight
-  refreshes (assertion `a_no_postpone_past_max` in fy_refresh). The same
-  seed passes with tXSR of 35 or less. The specification does not bound
-  tXSR, the switch time or `REFCFG.SETTLE` against tREFIpb, so either it
-  gets such a bound or the refresh unit must pull refreshes in ahead of a
-  switch. The trace also shows per-bank refreshes between the MRW entries of
-  a switch, and the specification lists settling before PREAB and the MRW
-  entries without saying whether that order is binding.
-- The specification does not say when refreshes of open banks are pulled in.
-  In one stress run at SP1 with PD_IDLE above tREFIpb, a channel with open
-  rows refreshed each bank only when due and never entered power-down.
+- The settle level of a switch covers its programmed waits only when
+  `Na + Nb` is 14 or less (Frequency switch, refresh credit across a switch,
+  in the interface specification). The registers refuse a tXSR that breaks
+  the bound within one timing table, but the MRW delays and the sum that
+  combines the timing table of one set point with the MRW table of another
+  are not checked on the write. A switch past the bound runs with the level
+  at -8 and can owe more than eight refreshes.
+- Power-down closes banks left open with one PREAB at half of `PD_IDLE`, so
+  a short gap in traffic longer than that loses the open rows of the
+  channel.
 - A bank whose only urgent hit was picked in the last cycle offers no second
   hit in the next one, so it takes a column command on consecutive cycles
   only from non-urgent hits.
@@ -173,9 +170,10 @@ yet built, with its reason.
   port-clock side stops taking beats two edges later, the depth of the pointer
   synchronizer. Three-stage synchronizers on those FIFOs would remove it. No
   simulation can show the window.
-- The specification does not say what sets `INT_STATUS.CMD_REFUSED` when a
-  `CMD` write is refused with `PSLVERR`. `make top-apb-errors` prints the
-  value and does not check it.
+- `INT_STATUS.CMD_REFUSED` is now also set by a `CMD` write refused with
+  `PSLVERR` (Registers, in the interface specification), which
+  `make unit-regs` checks. `make top-apb-errors` still prints the value and
+  does not check it.
 - `make top-p3rt-rt-isolation` and `make top-p3rt-share` fail (listed in
   KNOWN_FAILS). With every real-time read urgent (ARUSER 6, URGENCY.THRESH 8)
   and RT_LIMIT at 32 beats, the real-time port takes about 0.75 requests per
