@@ -74,6 +74,24 @@ module fy_fsw_budget
   assign interval_now = (timing_now_i.t_refipb == '0) ? REFI_W'(1) : timing_now_i.t_refipb;
   assign interval_next = (timing_next_i.t_refipb == '0) ? REFI_W'(1) : timing_next_i.t_refipb;
 
+  // FIRST WAIT
+  // The last refresh of the settle or the last column command before it can
+  // hold back the PREAB, so the longest of those waits opens the window.
+  logic [TIMER_W-1:0] first_wait;
+
+  always_comb begin
+    first_wait = timing_now_i.t_rfcab;
+    if (timing_now_i.t_rfcpb > first_wait) begin
+      first_wait = timing_now_i.t_rfcpb;
+    end
+    if (timing_now_i.t_ras > first_wait) begin
+      first_wait = timing_now_i.t_ras;
+    end
+    if (timing_now_i.t_wr > first_wait) begin
+      first_wait = timing_now_i.t_wr;
+    end
+  end
+
   // LEVEL
   logic signed [6:0] headroom;
   logic signed [6:0] settle;
@@ -119,7 +137,7 @@ module fy_fsw_budget
       B_IDLE, B_DONE: begin
         if (start_i) begin
           index_d        = '0;
-          before_d       = SumW'(timing_now_i.t_rp) + SumW'(PhaseAllow);
+          before_d       = SumW'(first_wait) + SumW'(timing_now_i.t_rp) + SumW'(PhaseAllow);
           after_d        = SumW'(timing_next_i.t_xsr) + SumW'(PhaseAllow);
           before_count_d = '0;
           after_count_d  = '0;

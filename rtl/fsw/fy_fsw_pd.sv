@@ -24,7 +24,7 @@ module fy_fsw_pd
   pd_state_e        state_d;
   logic      [15:0] idle_count_q;
   logic      [15:0] idle_count_d;
-  logic             closed_q;  // PREAB done in this idle stretch
+  logic             closed_q;  // banks seen closed in this idle stretch
   logic             closed_d;
   logic             stay;
   logic             reached;
@@ -32,7 +32,10 @@ module fy_fsw_pd
 
   // IDLE COUNT
   // A refresh neither restarts nor stops the count, so the channel goes back
-  // into power-down as soon as a due refresh has been issued.
+  // into power-down as soon as a due refresh has been issued. Banks seen
+  // closed stay closed while the channel is idle, because only a request
+  // opens one, so a pulled-in refresh still running does not hold back the
+  // entry.
   assign stay = enable_i && !leave_i && idle_i && (pd_idle_i != '0);
   assign reached = idle_count_q >= pd_idle_i - 1'b1;
   assign close_due = !banks_closed_i && !closed_q && (idle_count_q >= (pd_idle_i >> 1));
@@ -44,7 +47,7 @@ module fy_fsw_pd
     end
   end
 
-  assign closed_d = stay && (closed_q || ((state_q == PD_CLOSE) && inj_ready_i));
+  assign closed_d = stay && (closed_q || banks_closed_i || ((state_q == PD_CLOSE) && inj_ready_i));
 
   // STATE
   // Pull-ins only go to closed banks, so banks left open with no queued work
@@ -55,7 +58,7 @@ module fy_fsw_pd
       PD_ACTIVE: begin
         if (stay && close_due) begin
           state_d = PD_CLOSE;
-        end else if (stay && reached && banks_closed_i && !ref_due_i) begin
+        end else if (stay && reached && (closed_q || banks_closed_i) && !ref_due_i) begin
           state_d = PD_ENTER;
         end
       end
@@ -114,8 +117,8 @@ module fy_fsw_pd
   `FY_ASSERT(a_ready_with_valid, inj_ready_i |-> inj_valid_o, clk_i, rst_ni)
   `FY_ASSERT(a_enter_to_down, state_q == PD_ENTER && inj_ready_i |=> down_o, clk_i, rst_ni)
   `FY_ASSERT(a_no_entry_refresh_due, active_o && ref_due_i |=> state_q != PD_ENTER, clk_i, rst_ni)
-  `FY_ASSERT(a_entry_banks_closed, active_o && !banks_closed_i |=> state_q != PD_ENTER, clk_i,
-             rst_ni)
+  `FY_ASSERT(a_entry_banks_closed,
+             active_o && !banks_closed_i && !closed_q |=> state_q != PD_ENTER, clk_i, rst_ni)
   `FY_ASSERT(a_refresh_due_exits, state_q == PD_DOWN && ref_due_i |=> state_q == PD_EXIT, clk_i,
              rst_ni)
   `FY_ASSERT(a_exit_held, state_q == PD_EXIT && !inj_ready_i |=> state_q == PD_EXIT, clk_i, rst_ni)

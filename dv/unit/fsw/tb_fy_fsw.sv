@@ -474,7 +474,11 @@ module tb_fy_fsw;
     int unsigned span_before;
     int unsigned span_after;
     int          level;
-    span_before = int'(now.t_rp) + 16;
+    span_before = int'(now.t_rfcab);
+    if (now.t_rfcpb > span_before) span_before = now.t_rfcpb;
+    if (now.t_ras > span_before) span_before = now.t_ras;
+    if (now.t_wr > span_before) span_before = now.t_wr;
+    span_before += int'(now.t_rp) + 16;
     span_after  = int'(next.t_xsr) + 16;
     for (int n = 0; n < MRW_ENTRIES; n++) begin
       if (!sr_entry && mrw[n].valid && mrw[n].after) begin
