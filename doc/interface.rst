@@ -769,8 +769,7 @@ initialization, or when it belongs to the active set point after
 ``STATUS.INIT_DONE``. Two more writes are refused with ``PSLVERR`` and leave
 the register as it was:
 
-- a ``REFCFG`` write with SETTLE outside -8 to +6 (7, or 16 to 23 as
-  written);
+- a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 16 greater than 7 times tREFIpb. A tREFIpb below 3 is therefore
   always refused.

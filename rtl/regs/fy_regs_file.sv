@@ -159,7 +159,7 @@ module fy_regs_file
   assign xsr_span = SpanW'(xsr_new) + SpanW'(XsrMargin);
   assign refi_span = SpanW'(refi_new) * SpanW'(XsrIntervals);
   assign settle_refused = hit_ctrl && (word == WORD_ADDR_W'(W_REFCFG))
-      && ((merged[4:0] == 5'd7) || (merged[4:3] == 2'b10));
+      && (merged[4:0] >= 5'd7) && (merged[4:0] <= 5'd23);
   assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
       || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
   assign range_refused = settle_refused || xsr_refused;
