@@ -492,11 +492,13 @@ refresh intervals that the programmed waits can span, each at the set point
 where its waits run::
 
    L  = max(-8, min(REFCFG.SETTLE, 6 - Na - Nb))
-   Na = ceil((tRP[a]  + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 16) / tREFIpb[a])
+   Na = ceil((W[a] + tRP[a] + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 16) / tREFIpb[a])
    Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay + 4) + 16) / tREFIpb[b])
 
-The sums run over the valid entries of the copied MRW table of b without and
-with the AFTER flag. A tREFIpb of 0 counts as 1. The constants 4 and
+``W[a]`` is the longest of tRFCab, tRFCpb, tRAS and tWR at a, because the
+last refresh of the settle or the last column command before it can hold
+back the PREAB. The sums run over the valid entries of the copied MRW table
+of b without and with the AFTER flag. A tREFIpb of 0 counts as 1. The constants 4 and
 16 cover the cycles of the sequence itself. tSR and the PHY and clock
 generator handshakes fall in self-refresh, where no interval is counted, and
 the partial interval at SRE counts as one. A self-refresh entry uses the same
