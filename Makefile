@@ -72,7 +72,7 @@ elab-ram-macros:
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
-KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-share top-stress-refresh-credit
+KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-share
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4
