@@ -492,14 +492,14 @@ refresh intervals that the programmed waits can span, each at the set point
 where its waits run::
 
    L  = max(-8, min(REFCFG.SETTLE, 6 - Na - Nb))
-   Na = ceil((W[a] + tRP[a] + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 16) / tREFIpb[a])
-   Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay + 4) + 16) / tREFIpb[b])
+   Na = ceil((W[a] + tRP[a] + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 48) / tREFIpb[a])
+   Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay + 4) + 48) / tREFIpb[b])
 
 ``W[a]`` is the longest of tRFCab, tRFCpb, tRAS and tWR at a, because the
 last refresh of the settle or the last column command before it can hold
 back the PREAB. The sums run over the valid entries of the copied MRW table
 of b without and with the AFTER flag. A tREFIpb of 0 counts as 1. The constants 4 and
-16 cover the cycles of the sequence itself. tSR and the PHY and clock
+48 cover the cycles of the sequence itself. tSR and the PHY and clock
 generator handshakes fall in self-refresh, where no interval is counted, and
 the partial interval at SRE counts as one. A self-refresh entry uses the same
 rule with a and b both the active set point and no MRW entries.
@@ -508,10 +508,10 @@ A switch is supported when ``Na + Nb`` is 14 or less. The credit of a channel
 is then at most 7 when admission opens, so no more than eight refreshes are
 owed at any time during or after the switch. A switch beyond that bound still
 runs with L = -8, and the owed count can then pass eight. The registers
-refuse the writes that break the bound within one timing table (see
-Registers). The MRW delays, and the sum that combines the timing table of
-one set point with the MRW table of another, are not checked and are left to
-software.
+limit tXSR against tREFIpb of the same timing table (see Registers), but the
+bound itself, with the MRW delays and the sum that combines the timing table
+of one set point with the MRW table of another, is not checked and is left
+to software.
 
 Settling ends when both channels have reached L. From then until admission
 opens, no refresh is pulled in and a postponed one is issued only when its

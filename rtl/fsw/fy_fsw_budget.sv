@@ -24,7 +24,7 @@ module fy_fsw_budget
   localparam int unsigned SumW = 16;
   localparam int unsigned CountW = 4;
   localparam int unsigned StepAllow = 4;  // sequence cycles per MRW entry
-  localparam int unsigned PhaseAllow = 16;  // sequence cycles per phase
+  localparam int unsigned PhaseAllow = 48;  // sequence cycles per phase
   localparam logic [CountW-1:0] CountCap = '1;
   localparam logic signed [6:0] Headroom = 7'sd6;
   localparam logic signed [6:0] LevelMin = -7'sd8;

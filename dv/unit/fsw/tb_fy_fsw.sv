@@ -463,7 +463,7 @@ module tb_fy_fsw;
   // SETTLE LEVEL
   // Level of the switch rule from the tables of both set points and
   // REFCFG.SETTLE: Na and Nb intervals of tREFIpb cover the waits before and
-  // after the clock change, with 4 cycles per MRW entry and 16 per phase.
+  // after the clock change, with 4 cycles per MRW entry and 48 per phase.
   function automatic int rule_intervals(input int unsigned length, input int unsigned refi);
     if (refi == 0) refi = 1;
     return int'((length + refi - 1) / refi);
@@ -478,8 +478,8 @@ module tb_fy_fsw;
     if (now.t_rfcpb > span_before) span_before = now.t_rfcpb;
     if (now.t_ras > span_before) span_before = now.t_ras;
     if (now.t_wr > span_before) span_before = now.t_wr;
-    span_before += int'(now.t_rp) + 16;
-    span_after  = int'(next.t_xsr) + 16;
+    span_before += int'(now.t_rp) + 48;
+    span_after  = int'(next.t_xsr) + 48;
     for (int n = 0; n < MRW_ENTRIES; n++) begin
       if (!sr_entry && mrw[n].valid && mrw[n].after) begin
         span_after += int'(next.t_mrw) + int'(next.t_mrd) + int'(mrw[n].delay) + 4;

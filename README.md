@@ -154,10 +154,10 @@ yet built, with its reason.
   gate-level run from X has not been done.
 - The settle level of a switch covers its programmed waits only when
   `Na + Nb` is 14 or less (Frequency switch, refresh credit across a switch,
-  in the interface specification). The registers refuse a tXSR that breaks
-  the bound within one timing table, but the MRW delays and the sum that
-  combines the timing table of one set point with the MRW table of another
-  are not checked on the write. A switch past the bound runs with the level
+  in the interface specification). The registers only limit tXSR against
+  tREFIpb of its own table, so the bound, with the MRW delays and the sum
+  that combines the timing table of one set point with the MRW table of
+  another, is not checked on the write. A switch past the bound runs with the level
   at -8 and can owe more than eight refreshes.
 - Power-down closes banks left open with one PREAB at half of `PD_IDLE`, so
   a short gap in traffic longer than that loses the open rows of the
