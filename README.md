@@ -107,9 +107,9 @@ stated.
 | Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R | at most 300 cycles | worst 72, 99th percentile 68, mean 50.2 over 598 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats (P3RT) | at most 300 cycles | worst 71 (14 beats) | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 34 to 46 cycles over 4 cases | `make top-p3rt-rt-inherit` |
-| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 28 worst, 18.6 mean over 12 switches | `make top-switch` |
-| Switch overhead, drain mode | at most 96 cycles | 21 worst, 15.8 mean over 12 switches | `make top-switch` |
-| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 33 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
+| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 30 worst, 20.2 mean over 12 switches | `make top-switch` |
+| Switch overhead, drain mode | at most 96 cycles | 21 worst, 17.3 mean over 12 switches | `make top-switch` |
+| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 34 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1242 ps, fy_regs 907 ps | `make synth-unit` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
