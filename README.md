@@ -108,11 +108,11 @@ stated.
 | Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 80.9, 99th percentile 71, mean 50.2 over 588 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 68 (16 beats) | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 34 to 46 cycles over 4 cases | `make top-p3rt-rt-inherit` |
-| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 31 worst, 19.5 mean over 12 switches | `make top-switch` |
-| Switch overhead, drain mode | at most 96 cycles | 20 worst, 15.4 mean over 12 switches | `make top-switch` |
-| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 32 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
+| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 30 worst, 20.2 mean over 12 switches | `make top-switch` |
+| Switch overhead, drain mode | at most 96 cycles | 21 worst, 17.3 mean over 12 switches | `make top-switch` |
+| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 34 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1488 ps, fy_regs 907 ps | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1242 ps, fy_regs 907 ps | `make synth-unit` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
 | Run time of a whole variant | well under an hour on one machine | P4 72 min wall, 41.5 CPU-minutes in synthesis; P3RT 69 min wall, 35.5 CPU-minutes (see the known issues) | `make synth` |
@@ -153,19 +153,16 @@ yet built, with its reason.
   clock tree's insertion delay (158 ps in fy_fsw, 346 ps in fy_qos). fy_regs
   was in global routing with the earlier settings when this was written. The
   gate-level run from X has not been done.
-- `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
-  the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
-  tREFIpb of 32 cycles at SP1, and channel 1 then owes more than eight
-  refreshes (assertion `a_no_postpone_past_max` in fy_refresh). The same
-  seed passes with tXSR of 35 or less. The specification does not bound
-  tXSR, the switch time or `REFCFG.SETTLE` against tREFIpb, so either it
-  gets such a bound or the refresh unit must pull refreshes in ahead of a
-  switch. The trace also shows per-bank refreshes between the MRW entries of
-  a switch, and the specification lists settling before PREAB and the MRW
-  entries without saying whether that order is binding.
-- The specification does not say when refreshes of open banks are pulled in.
-  In one stress run at SP1 with PD_IDLE above tREFIpb, a channel with open
-  rows refreshed each bank only when due and never entered power-down.
+- The settle level of a switch covers its programmed waits only when
+  `Na + Nb` is 14 or less (Frequency switch, refresh credit across a switch,
+  in the interface specification). The registers only limit tXSR against
+  tREFIpb of its own table, so the bound, with the MRW delays and the sum
+  that combines the timing table of one set point with the MRW table of
+  another, is not checked on the write. A switch past the bound runs with the level
+  at -8 and can owe more than eight refreshes.
+- Power-down closes banks left open with one PREAB at half of `PD_IDLE`, so
+  a short gap in traffic longer than that loses the open rows of the
+  channel.
 - A bank whose only urgent hit was picked in the last cycle offers no second
   hit in the next one, so it takes a column command on consecutive cycles
   only from non-urgent hits.
@@ -174,10 +171,6 @@ yet built, with its reason.
   port-clock side stops taking beats two edges later, the depth of the pointer
   synchronizer. Three-stage synchronizers on those FIFOs would remove it. No
   simulation can show the window.
-- `make top-apb-errors` and `make top-p3rt-apb-errors` fail (listed in
-  KNOWN_FAILS). A `CMD` write refused with `PSLVERR` because CMD_PENDING is
-  set leaves `INT_STATUS.CMD_REFUSED` clear, and the test expects it set for
-  every such write.
 - `make top-p3rt-rt-isolation`, `make top-p3rt-share` and
   `make top-p3rt-rt-over-budget` fail (listed in KNOWN_FAILS). Every
   real-time read is urgent (ARUSER 6, URGENCY.THRESH 8), RT_LIMIT is 32
