@@ -101,6 +101,34 @@ module fy_sched
       .write_o      (dir_write)
   );
 
+  // REFRESH REQUESTS
+  // The requests of fy_refresh are registered on entry, so the refresh lock
+  // and the refresh pick start from a flop and not from the unit's input
+  // budget. The pick thus sees each request one cycle late. In the cycle after
+  // a REFpb or REFab the registers still hold the request that was just
+  // served, and the pick's refresh mask covers exactly that cycle.
+  logic              ref_pending_q;
+  logic              ref_urgent_q;
+  logic              ref_pullin_q;
+  logic [BANK_W-1:0] ref_bank_q;
+  logic              ref_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_pending_q <= 1'b0;
+      ref_urgent_q  <= 1'b0;
+      ref_pullin_q  <= 1'b0;
+      ref_bank_q    <= '0;
+      ref_all_q     <= 1'b0;
+    end else begin
+      ref_pending_q <= ref_pending_i;
+      ref_urgent_q  <= ref_urgent_i;
+      ref_pullin_q  <= ref_pullin_i;
+      ref_bank_q    <= ref_bank_i;
+      ref_all_q     <= ref_all_i;
+    end
+  end
+
   // STAGE TWO
   sched_ready_t                       ready;
   sched_power_e                       power;
@@ -131,11 +159,11 @@ module fy_sched
       .power_i        (power),
       .dir_write_i    (dir_write),
       .hold_i         (hold_i),
-      .ref_pending_i  (ref_pending_i),
-      .ref_urgent_i   (ref_urgent_i),
-      .ref_pullin_i   (ref_pullin_i),
-      .ref_bank_i     (ref_bank_i),
-      .ref_all_i      (ref_all_i),
+      .ref_pending_i  (ref_pending_q),
+      .ref_urgent_i   (ref_urgent_q),
+      .ref_pullin_i   (ref_pullin_q),
+      .ref_bank_i     (ref_bank_q),
+      .ref_all_i      (ref_all_q),
       .ref_done_o     (ref_done_o),
       .refab_done_o   (refab_done_o),
       .inj_valid_i    (inj_valid_i),
@@ -381,6 +409,7 @@ module fy_sched
 `endif
   `FY_ASSERT(a_col_entry_picked, col_valid_o |-> (col_entry == (DEPTH'(1) << col_idx_o)), clk_i,
              rst_ni)
+  `FY_ASSERT(a_ref_request_fresh, (ref_done_o || refab_done_o) |=> !ref_done_o, clk_i, rst_ni)
   `FY_ASSERT(a_own_only_act, row.own |-> row.valid && (row.cmd == CMD_ACT), clk_i, rst_ni)
   `FY_ASSERT(a_row_cmd_bank,
              row_cmd_o.valid && (row_cmd_o.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) |-> $onehot

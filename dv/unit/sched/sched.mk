@@ -31,7 +31,7 @@ lint-sched:
 # on consecutive cycles. rowfight also fails unless urgent misses to two rows
 # of one bank were queued together. prepare fails unless a bank with only
 # writes queued is opened before the read phase ends, and refreset unless a
-# refresh pending at reset release reaches the PHY in the second cycle.
+# refresh pending at reset release reaches the PHY in the third cycle.
 # admit_act and admit_pre fail unless a request is admitted in the pick
 # cycle of an ACT or PRE of its row, and admit_pre also when a read alone in
 # its bank waits more than 300 cycles. b2b_winners fails unless one bank

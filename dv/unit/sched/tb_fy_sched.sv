@@ -866,9 +866,10 @@ module tb_fy_sched;
 
   // ---------------------------------------------------------------------------
   // REFRESH AT RESET RELEASE
-  // Nothing precedes a REFpb right after reset, so it is due in the first
-  // cycle out of reset. Refresh inputs go straight to stage two, and the
-  // REFpb reaches the PHY one cycle later through the command register.
+  // Nothing precedes a REFpb right after reset. The refresh inputs are
+  // registered at the scheduler's boundary, so the REFpb is picked in the
+  // second cycle out of reset and reaches the PHY one cycle later through the
+  // command register.
   bit          in_reset;
   longint      release_cycle;  // first checker cycle with reset released
   int          release_bank;
@@ -877,10 +878,10 @@ module tb_fy_sched;
   function automatic void release_check();
     int b;
     if (!ref_at_release || release_cycle == NEVER) return;
-    if (cycle == release_cycle && !ref_done) begin
-      fail("no REFpb picked in the first cycle after reset");
+    if (cycle == release_cycle + 1 && !ref_done) begin
+      fail("no REFpb picked in the second cycle after reset");
     end
-    if (cycle == release_cycle + 1) begin
+    if (cycle == release_cycle + 2) begin
       b = int'(bank_index(phy_cmd[0].bg, phy_cmd[0].bank));
       if (phy_cmd[0].cmd != CMD_REFPB || b != release_bank) begin
         fail($sformatf(
@@ -2065,8 +2066,7 @@ module tb_fy_sched;
     end
     if (reset_on && resets_done == 0) fail("reset was not applied");
     if (ref_at_release) begin
-      $display("REFpb one cycle after the first cycle out of reset %0d of %0d", release_refpbs,
-               resets_done + 1);
+      $display("REFpb in the third cycle out of reset %0d of %0d", release_refpbs, resets_done + 1);
       if (release_refpbs != resets_done + 1) fail("a reset ended without its REFpb check");
     end
     if (test_name == "prepare") begin
