@@ -179,6 +179,18 @@ module fy_sched
   );
 
   // BANKS
+  // The idle-close time is registered, because the bank's idle compare feeds
+  // the row pick and the bank timers within the same cycle.
+  logic [IDLE_W-1:0] idle_close_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_close_q <= '0;
+    end else begin
+      idle_close_q <= cfg_i.idle_close;
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic on_row;
     logic on_col;
@@ -190,7 +202,7 @@ module fy_sched
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .timing_i     (timing_i),
-        .idle_close_i (cfg_i.idle_close),
+        .idle_close_i (idle_close_q),
         .act_i        (on_row && (row.cmd == CMD_ACT)),
         .act_row_i    (row.row),
         .pre_i        (on_row && (row.cmd == CMD_PRE)),
