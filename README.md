@@ -115,7 +115,7 @@ stated.
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
 | Run time of a whole variant | well under an hour on one machine | P4 72 min wall, 41.5 CPU-minutes in synthesis; P3RT 69 min wall, 35.5 CPU-minutes (see the known issues) | `make synth` |
-| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | -241.0 ps on 153 input-to-register endpoints, +441.8 ps register to register; 63,434 cells, 7,518 µm², 6.5 CPU-minutes | `make synth-unit UNIT=fy_sched` |
+| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +186.2 ps worst, +513.8 ps register to register; 63,633 cells, 7,562 µm², 6.7 CPU-minutes | `make synth-unit UNIT=fy_sched` |
 | Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (486 cells, setup +947.0 ps slow and +1,118.2 ps fast, hold +14.2 ps); fy_fsw passes (6,422 cells, setup +1,263.3 ps, hold +11.1 ps); see the known issues for the others | `make pnr` |
 
 ## Known issues
@@ -131,13 +131,6 @@ yet built, with its reason.
   about 21 before. What remains is spread over the uniquified instances: the
   four ports and two channels are each synthesized separately, so sharing
   one module per unit would be the next step.
-- `make synth-unit UNIT=fy_sched` ends at -241.0 ps on 153 endpoints after
-  two restructures. Every failing path starts at `ref_bank_i` and runs
-  through the refresh lock, the column and row picks into the bank timers,
-  under the unit budget of 30% of the cycle outside the unit. Register to
-  register the unit has +441.8 ps. In both variants the worst cclk path runs
-  from a fy_refresh register into the same bank timers and meets timing with
-  +306.1 ps (P3RT) and +344.6 ps (P4).
 - `make pnr`: fy_refresh and fy_fsw pass. A unit's die is sized from its
   pin count where the pins need more edge than 40% utilization gives, and
   hold repair may add buffers up to half the cell count (through a wrapper of
