@@ -4,6 +4,9 @@ class fy_dev_cfg;
   timing_t timing[NUM_SP];  // cycles of that set point
   real period_ns[NUM_SP] = '{3.125, 6.25, 12.5};
   real refresh_limit_trefipb = 33.0;
+  real postpone_limit = 8.0;  // refreshes the credit may owe
+  real postpone_slack = 1.0;  // tREFIpb, the interval the credit has not yet counted
+  real switch_refresh_slack = 1.0;  // tREFIpb, a partial interval counted as one at SRE
 
   // DEVICE
   int unsigned fsp_mr_addr = 'h10;  // MRW address that names the prepared set point

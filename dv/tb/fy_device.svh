@@ -123,9 +123,24 @@ class fy_device;
   // REFRESH OWED
   // Refreshes due since the REFab of initialization, in REFpb units and in
   // absolute time outside self-refresh, less those issued. A REFab counts as
-  // a round of sixteen.
+  // a round of sixteen, and the count never goes below the pull-in limit
+  // because the credit of the block cannot.
   real refresh_owed = 0.0;
   real refresh_owed_max = 0.0;
+  bit refresh_overdue = 1'b0;
+
+  // REFRESH IN A SWITCH
+  // A switch has settled its credit by its PREAB, and from then until
+  // admission opens a refresh may only be one at the postpone limit. A PREAB
+  // or SRX opens the window and an ACT, RD, WR or PDE closes it, because a
+  // PREAB before power-down is followed by legal pulled-in refreshes. The
+  // lowest count owed at a refresh in the window is judged at the next MRW,
+  // and at SRE once an MRW has been seen, so only refreshes that sit among
+  // the MRW entries of a switch are flagged.
+  bit switch_window = 1'b0;
+  bit switch_mrw_seen = 1'b0;
+  real switch_refresh_owed;
+  longint switch_refresh_at = Never;
 
   // CYCLE CONTEXT
   timing_t tm;
@@ -165,6 +180,9 @@ class fy_device;
     self_refresh = 1'b0;
     wr_due = 1'b0;
     refresh_armed = 1'b0;
+    refresh_overdue = 1'b0;
+    switch_window = 1'b0;
+    switch_refresh_at = Never;
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_open[b] = 1'b0;
       open_row[b] = '0;
@@ -447,6 +465,11 @@ class fy_device;
       real share = (now - last_edge_time) / cfg.refresh_limit_ps(int'(last_edge_sp));
       refresh_owed += share * cfg.refresh_limit_trefipb;
       if (refresh_owed > refresh_owed_max) refresh_owed_max = refresh_owed;
+      if (refresh_owed > cfg.postpone_limit + cfg.postpone_slack + 1.0e-9 && !refresh_overdue) begin
+        refresh_overdue = 1'b1;
+        flag("refresh_postponed", $sformatf(
+             "%0.2f refreshes owed, limit %0.0f postponed", refresh_owed, cfg.postpone_limit));
+      end
       for (int b = 0; b < NUM_BANKS; b++) begin
         refresh_used[b] += share;
         if (refresh_used[b] > 1.0 + 1.0e-9 && !refresh_late[b]) begin
@@ -571,6 +594,7 @@ class fy_device;
     need("tXP", last_pdx, tm.t_xp);
     need("tXSR", last_srx, tm.t_xsr);
     check_xsr_time();
+    switch_window_step(c.cmd);
 
     case (c.cmd)
       CMD_ACT: begin
@@ -647,6 +671,7 @@ class fy_device;
         refresh_used[b] = 0.0;
         refresh_late[b] = 1'b0;
         refresh_owed -= 1.0;
+        refresh_overdue = 1'b0;
         n_refpb++;
         n_ref++;
       end
@@ -663,7 +688,9 @@ class fy_device;
             break;
           end
         end
-        refresh_owed  = refresh_armed ? refresh_owed - 16.0 : 0.0;
+        refresh_owed = refresh_armed ? refresh_owed - 16.0 : 0.0;
+        if (refresh_owed < -cfg.postpone_limit) refresh_owed = -cfg.postpone_limit;
+        refresh_overdue = 1'b0;
         refresh_armed = 1'b1;
         for (int i = 0; i < NUM_BANKS; i++) begin
           refresh_used[i] = 0.0;
@@ -713,6 +740,40 @@ class fy_device;
         n_srx++;
       end
 
+      default: ;
+    endcase
+  endfunction
+
+  // Called before the command is applied, so refresh_owed is the count
+  // the refresh found.
+  function void switch_window_step(phy_cmd_e code);
+    case (code)
+      CMD_PREAB, CMD_SRX: begin
+        switch_window = 1'b1;
+        switch_mrw_seen = 1'b0;
+        switch_refresh_at = Never;
+      end
+      CMD_ACT, CMD_RD, CMD_WR, CMD_PDE: begin
+        switch_window = 1'b0;
+        switch_refresh_at = Never;
+      end
+      CMD_REFPB, CMD_REFAB: begin
+        if (switch_window && refresh_armed &&
+            (switch_refresh_at == Never || refresh_owed < switch_refresh_owed)) begin
+          switch_refresh_owed = refresh_owed;
+          switch_refresh_at = cycle;
+        end
+      end
+      CMD_MRW, CMD_SRE: begin
+        if (switch_window && (code == CMD_MRW || switch_mrw_seen) && switch_refresh_at != Never &&
+            switch_refresh_owed < cfg.postpone_limit - cfg.switch_refresh_slack - 1.0e-9) begin
+          flag("refresh_in_switch", $sformatf(
+               "refresh in cycle %0d with %0.2f owed, between the MRW entries of a switch",
+               switch_refresh_at, switch_refresh_owed));
+        end
+        if (code == CMD_MRW) switch_mrw_seen = 1'b1;
+        switch_refresh_at = Never;
+      end
       default: ;
     endcase
   endfunction
@@ -808,6 +869,8 @@ class fy_device;
              n_pde, n_pdx, n_sre, n_srx, n_init, n_rate_changes, n_clock_stops);
     $display("%s: %0d rules checked in absolute time across a set-point change or clock stop",
              name, n_time_checks);
+    $display("%s: most refreshes owed %0.2f (limit %0.0f postponed)", name, refresh_owed_max,
+             cfg.postpone_limit);
     for (int sp = 0; sp < NUM_SP; sp++) begin
       if (cycles_at_sp[sp] != 0) begin
         $display("%s: SP%0d %0d cycles, %0d column commands, utilization %0.3f", name, sp,

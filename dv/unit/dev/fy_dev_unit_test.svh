@@ -719,10 +719,33 @@ class fy_dev_unit_test;
   endtask
 
   // REFRESH DEADLINE
+  // Banks other than skip are refreshed in turn, one each tREFIpb, up to the
+  // cycle before until_cycle. The credit stays near zero, so only the bank
+  // left out can miss its deadline.
+  task refresh_others(int skip, longint until_cycle, inout int bank, inout longint next);
+    phy_cmd_t c;
+    while (d.last_cycle + 1 < until_cycle) begin
+      c = fy_dev_unit_driver::mk(CMD_REFPB, bank);
+      if (d.last_cycle + 1 >= next && d.earliest(c) <= d.last_cycle + 1) begin
+        d.cyc(c);
+        next += t("tREFIpb");
+        bank = (bank + 1) % NUM_BANKS;
+        if (bank == skip) bank = (bank + 1) % NUM_BANKS;
+      end else begin
+        d.cyc();
+      end
+    end
+  endtask
+
   task refresh_cases();
     longint limit = longint'(33 * t("tREFIpb"));
+    longint owed_limit = longint'(9 * t("tREFIpb"));
     longint start;
     longint used;
+    longint next;
+    longint cycles;
+    int bank;
+    real counted;
 
     for (int i = 0; i < 2; i++) begin
       bit late = (i == 1);
@@ -730,8 +753,9 @@ class fy_dev_unit_test;
       begin_case($sformatf("refresh deadline %s", late ? "missed by one cycle" : "met at the limit"
                  ));
       start = d.h_refab;
-      for (int b = 0; b < 15; b++) d.asap(fy_dev_unit_driver::mk(CMD_REFPB, b));
-      while (d.last_cycle + 1 < start + limit + longint'(late)) d.cyc();
+      bank = 0;
+      next = start + t("tREFIpb");
+      refresh_others(15, start + limit + longint'(late), bank, next);
       if (late) begin
         d.nop();
         d.expect_here("refresh_deadline");
@@ -751,14 +775,16 @@ class fy_dev_unit_test;
                  late ? "missed by one cycle" : "met at the limit"
                  ));
       start = d.h_refab;
-      for (int b = 0; b < 15; b++) d.asap(fy_dev_unit_driver::mk(CMD_REFPB, b));
-      d.gap(200);
+      bank = 0;
+      next = start + t("tREFIpb");
+      refresh_others(15, start + 200, bank, next);
       d.asap(fy_dev_unit_driver::mk(CMD_SRE));
       used = d.h_sre - start;
       d.gap(t("tSR"));
       d.clock_stop(12000);
       d.asap(fy_dev_unit_driver::mk(CMD_SRX));
-      while (d.last_cycle + 1 < d.h_srx + limit - used + longint'(late)) d.cyc();
+      next = d.h_srx + t("tXSR");
+      refresh_others(15, d.h_srx + limit - used + longint'(late), bank, next);
       if (late) begin
         d.nop();
         d.expect_here("refresh_deadline");
@@ -767,6 +793,150 @@ class fy_dev_unit_test;
       end
       end_case();
     end
+
+    // Postpone limit: eight owed plus the interval the credit has not yet
+    // counted, from the REFab of initialization.
+    for (int i = 0; i < 2; i++) begin
+      bit late = (i == 1);
+      d.init(Sp);
+      begin_case($sformatf("refresh credit %s", late ? "missed by one cycle" : "met at the limit"));
+      start = d.h_refab;
+      while (d.last_cycle + 1 < start + owed_limit + longint'(late)) d.cyc();
+      if (late) begin
+        d.nop();
+        d.expect_here("refresh_postponed");
+      end else begin
+        d.refpb(0);
+      end
+      end_case();
+    end
+
+    // A REFab takes a round of sixteen but leaves no more than eight pulled in.
+    for (int i = 0; i < 2; i++) begin
+      bit late = (i == 1);
+      d.init(Sp);
+      begin_case($sformatf(
+                 "refresh credit after a REFab with three owed %s",
+                 late ? "missed by one cycle" : "met at the limit"
+                 ));
+      d.gap(3 * t("tREFIpb"));
+      d.refab();
+      start = d.h_refab;
+      while (d.last_cycle + 1 < start + longint'(17 * t("tREFIpb")) + longint'(late)) d.cyc();
+      if (late) begin
+        d.nop();
+        d.expect_here("refresh_postponed");
+      end else begin
+        d.refpb(0);
+      end
+      end_case();
+    end
+
+    // The count runs on in power-down.
+    for (int i = 0; i < 2; i++) begin
+      bit late = (i == 1);
+      d.init(Sp);
+      begin_case($sformatf(
+                 "refresh credit in power-down %s", late ? "missed by one cycle" : "met at the limit"
+                 ));
+      start = d.h_refab;
+      d.gap(t("tRFCab"));
+      d.one(CMD_PDE);
+      if (late) begin
+        while (d.last_cycle + 1 < start + owed_limit + 1) d.cyc();
+        d.nop();
+        d.expect_here("refresh_postponed");
+        d.one(CMD_PDX);
+      end else begin
+        while (d.last_cycle + 1 < start + owed_limit - t("tXP")) d.cyc();
+        d.one(CMD_PDX);
+        d.gap(t("tXP"));
+        d.refpb(0);
+      end
+      end_case();
+    end
+
+    // Across a switch from SP1 to SP0 the count goes on in absolute time,
+    // at the interval of each set point and without the self-refresh between.
+    for (int i = 0; i < 2; i++) begin
+      bit late = (i == 1);
+      d.init(Sp);
+      begin_case($sformatf(
+                 "refresh credit across a switch %s", late ? "missed by one cycle" : "met at the limit"
+                 ));
+      start = d.h_refab;
+      d.gap(4 * t("tREFIpb"));
+      d.switch_to(0);
+      counted = real'(d.h_sre - start) / real'(t("tREFIpb"));
+      cycles = longint'($floor((9.0 - counted) * real'(d.t(0, "tREFIpb")) + 1.0e-6));
+      while (d.last_cycle + 1 < d.h_srx + cycles + longint'(late)) d.cyc();
+      if (late) begin
+        d.nop();
+        d.expect_here("refresh_postponed");
+      end else begin
+        d.refpb(0);
+      end
+      end_case();
+    end
+  endtask
+
+  // REFRESH AMONG THE MRW ENTRIES OF A SWITCH
+  task switch_refresh_cases();
+    d.init(Sp);
+    begin_case("refresh_in_switch: REFpb between two MRW entries");
+    d.asap(fy_dev_unit_driver::mk(CMD_PREAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h21, 1));
+    d.expect_here("refresh_in_switch");
+    end_case();
+
+    d.init(Sp);
+    begin_case("refresh_in_switch: REFpb after PREAB, before the first MRW entry");
+    d.asap(fy_dev_unit_driver::mk(CMD_PREAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    d.expect_here("refresh_in_switch");
+    end_case();
+
+    d.init(Sp);
+    begin_case("refresh_in_switch: REFpb after SRX, before an AFTER entry");
+    d.switch_to(0);
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    d.expect_here("refresh_in_switch");
+    end_case();
+
+    // Seven owed is within the slack of the postpone limit.
+    d.init(Sp);
+    begin_case("REFpb between two MRW entries with seven owed");
+    d.gap(7 * t("tREFIpb"));
+    d.asap(fy_dev_unit_driver::mk(CMD_PREAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h21, 1));
+    end_case();
+
+    // Refreshes pulled in after the PREAB of a power-down entry are legal,
+    // and the PDE ends the window.
+    d.init(Sp);
+    begin_case("REFpb after PREAB and before PDE, MRW after PDX");
+    d.asap(fy_dev_unit_driver::mk(CMD_PREAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_PDE));
+    d.asap(fy_dev_unit_driver::mk(CMD_PDX));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    end_case();
+
+    // Settling before the PREAB is not in the window.
+    d.init(Sp);
+    begin_case("REFpb before PREAB and MRW entries");
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 0));
+    d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 1));
+    d.asap(fy_dev_unit_driver::mk(CMD_PREAB));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h20, 1));
+    d.asap(fy_dev_unit_driver::mk(CMD_MRW, 0, 0, 0, 'h21, 1));
+    end_case();
   endtask
 
   // PHY MODEL
@@ -872,7 +1042,11 @@ class fy_dev_unit_test;
     d.gap(t("tRRD"));
     d.act(B);
     d.gap(t("tRCD"));
-    for (int i = 0; i < 200; i++) d.asap(fy_dev_unit_driver::mk(CMD_RD, i[0] ? B : A, 0, i % 64));
+    // A REFpb to a closed bank every 32 reads keeps the credit within its limit
+    for (int i = 0; i < 200; i++) begin
+      d.asap(fy_dev_unit_driver::mk(CMD_RD, i[0] ? B : A, 0, i % 64));
+      if (i % 32 == 31) d.asap(fy_dev_unit_driver::mk(CMD_REFPB, 1 + (i / 32) % 3));
+    end
     d.nop(longint'(cfg.rd_latency) + 2);
     cfg.err_rate_ppm = 0;
     d.random_errors  = 1'b0;
@@ -962,7 +1136,7 @@ class fy_dev_unit_test;
         if (d.open_of[refresh_bank]) d.asap(fy_dev_unit_driver::mk(CMD_PRE, refresh_bank));
         d.asap(fy_dev_unit_driver::mk(CMD_REFPB, refresh_bank));
         refresh_bank = (refresh_bank + 1) % NUM_BANKS;
-        next_refresh = d.last_cycle + longint'(d.t(int'(d.cvif.cur_sp), "tREFIpb"));
+        next_refresh += longint'(d.t(int'(d.cvif.cur_sp), "tREFIpb"));
       end
       if (!d.open_of[b]) d.asap(fy_dev_unit_driver::mk(CMD_ACT, b, $urandom_range(3)));
       else if (pick < 10) d.asap(fy_dev_unit_driver::mk(CMD_PRE, b));
@@ -1041,6 +1215,7 @@ class fy_dev_unit_test;
     set_point_cases();
     cross_set_point_cases();
     refresh_cases();
+    switch_refresh_cases();
     phy_cases();
   endtask
 
