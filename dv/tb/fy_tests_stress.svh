@@ -6,6 +6,8 @@
 // power-down, moves regions, injects read errors, rewrites registers and
 // reads status and counters over APB. The scoreboard compares every read
 // beat and the device model checks every timing rule and refresh deadline.
+// A drawn table whose waits would make some switch span more than the 14
+// refresh intervals the settle rule supports is cut down, tXSR first.
 //
 // Traffic kinds per port:
 //   pool   random bursts of every type over the shared pages,
@@ -25,6 +27,7 @@ class fy_test_stress extends fy_test_feature;
   localparam int NumTimingFields = 21;
 
   // RUN SETTINGS
+  bit credit_case = 0;  // the recorded tables of stress-refresh-credit
   int unsigned per_port = 350;
   int unsigned min_tras = 0;  // lowest tRAS drawn, +min_tras
   bit events_on = 1;
@@ -210,6 +213,93 @@ class fy_test_stress extends fy_test_feature;
     end
   endfunction
 
+  // SWITCH BOUND
+  // Refresh intervals that the programmed waits of a switch from a to b can
+  // span, by the settle rule of the specification. A self-refresh entry is
+  // a switch from a set point to itself with no MRW entries. Zero values
+  // count as one, which errs towards refusing a draw.
+  static function int unsigned nonzero(int unsigned v);
+    return (v == 0) ? 1 : v;
+  endfunction
+
+  static function int unsigned ceil_div(int unsigned n, int unsigned d);
+    return (n + d - 1) / d;
+  endfunction
+
+  function int unsigned switch_intervals(int a, int b);
+    timing_t ta;
+    timing_t tb;
+    int unsigned waits_a;
+    int unsigned waits_b;
+    logic [31:0] entry;
+    ta = env.dev_cfg.timing[a];
+    tb = env.dev_cfg.timing[b];
+    waits_a = nonzero(ta.t_rp) + 16;
+    waits_b = nonzero(tb.t_xsr) + 16;
+    if (a != b) begin
+      for (int k = 0; k < MRW_ENTRIES; k++) begin
+        entry = shadow.exists(REG_MRW_BASE + 12'(b * 'h40 + 4 * k)) ?
+            shadow[REG_MRW_BASE + 12'(b * 'h40 + 4 * k)] : '0;
+        if (!entry[31]) continue;
+        if (entry[30]) waits_b += nonzero(tb.t_mrw) + nonzero(tb.t_mrd) + entry[23:16] + 4;
+        else waits_a += nonzero(ta.t_mrw) + nonzero(ta.t_mrd) + entry[23:16] + 4;
+      end
+    end
+    return ceil_div(waits_a, nonzero(ta.t_refipb)) + ceil_div(waits_b, nonzero(tb.t_refipb));
+  endfunction
+
+  // The registers refuse a table with tXSR + 16 above 7 tREFIpb.
+  static function bit table_legal(timing_t t);
+    return int'(t.t_xsr) + 16 <= 7 * int'(t.t_refipb);
+  endfunction
+
+  // Worst pair of set points against the supported bound of 14. Only the
+  // table of sp is changed, tXSR first and then tRP, until every switch into
+  // and out of it and its own self-refresh entry is supported.
+  function void keep_switches_supported(int sp);
+    int unsigned worst;
+    int into;
+    timing_t t;
+    for (int round = 0; round < 64; round++) begin
+      worst = 0;
+      into = 1;
+      for (int other = 0; other < NUM_SP; other++) begin
+        if (switch_intervals(other, sp) > worst) begin
+          worst = switch_intervals(other, sp);
+          into  = 1;
+        end
+        if (switch_intervals(sp, other) > worst) begin
+          worst = switch_intervals(sp, other);
+          into  = 0;
+        end
+      end
+      t = env.dev_cfg.timing[sp];
+      if (worst <= 14 && table_legal(t)) return;
+      if ((into || !table_legal(t)) && t.t_xsr > 1) t.t_xsr = TIMER_W'(t.t_xsr * 3 / 4);
+      else if (t.t_rp > 1) t.t_rp = TIMER_W'(t.t_rp * 3 / 4);
+      else if (t.t_xsr > 1) t.t_xsr = TIMER_W'(t.t_xsr * 3 / 4);
+      else break;
+      env.dev_cfg.timing[sp] = t;
+    end
+    fy_tb_log::error("stress", $sformatf("no supported table found for SP%0d", sp));
+  endfunction
+
+  // Tables that seed 1 drew when a switch from SP2 to SP1 left channel 1
+  // owing more than eight refreshes (tXSR 62 and tREFIpb 32 at SP1). They are
+  // set by name, so later changes to the draw order keep the case.
+  function void set_credit_tables();
+    int unsigned recorded[NUM_SP][NumTimingFields] = '{
+        '{6, 5, 20, 2, 11, 3, 13, 0, 1, 4, 8, 32, 64, 0, 0, 10, 0, 3, 0, 0, 64},
+        '{2, 5, 12, 2, 0, 2, 2, 2, 2, 4, 5, 16, 32, 16, 2, 5, 0, 3, 62, 5, 32},
+        '{3, 1, 8, 2, 8, 2, 0, 2, 2, 1, 4, 6, 16, 8, 0, 4, 1, 1, 23, 3, 16}
+    };
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      for (int k = 0; k < NumTimingFields; k++) begin
+        env.dev_cfg.timing[sp] = with_field(env.dev_cfg.timing[sp], k, recorded[sp][k]);
+      end
+    end
+  endfunction
+
   function string describe_timing(timing_t t);
     string text;
     text = "";
@@ -248,11 +338,21 @@ class fy_test_stress extends fy_test_feature;
     end
   endtask
 
+  // A rising tREFIpb is written before tXSR and a falling one after it, so
+  // no write leaves the table between them outside the range the registers
+  // accept.
   task program_timing_table(int sp);
-    for (int k = 0; k < NumTimingFields; k++) begin
+    logic [11:0] refi_addr;
+    bit refi_first;
+    refi_addr = REG_TIMING_BASE + 12'(sp * 'h80 + 4 * 20);
+    refi_first = !shadow.exists(refi_addr) ||
+        shadow[refi_addr] <= 32'(env.dev_cfg.timing[sp].t_refipb);
+    if (refi_first) write_reg(refi_addr, 32'(env.dev_cfg.timing[sp].t_refipb));
+    for (int k = 0; k < NumTimingFields - 1; k++) begin
       write_reg(REG_TIMING_BASE + 12'(sp * 'h80 + 4 * k), 32'(timing_field(env.dev_cfg.timing[sp], k
                 )));
     end
+    if (!refi_first) write_reg(refi_addr, 32'(env.dev_cfg.timing[sp].t_refipb));
   endtask
 
   // Reset release and initialization as env.bringup, with the drawn tables,
@@ -270,6 +370,24 @@ class fy_test_stress extends fy_test_feature;
     for (int sp = 0; sp < NUM_SP; sp++) begin
       program_timing_table(sp);
       program_mrw_table(sp);
+    end
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      timing_t drawn;
+      drawn = env.dev_cfg.timing[sp];
+      keep_switches_supported(sp);
+      if (env.dev_cfg.timing[sp] != drawn) begin
+        program_timing_table(sp);
+        fy_tb_log::info("stress", $sformatf(
+                        "SP%0d timing kept within the switch bound:%s", sp, describe_timing(
+                        env.dev_cfg.timing[sp])));
+      end
+    end
+    for (int a = 0; a < NUM_SP; a++) begin
+      for (int b = 0; b < NUM_SP; b++) begin
+        fy_tb_log::info("stress", $sformatf(
+                        "switch SP%0d to SP%0d spans %0d refresh intervals (supported up to 14)", a,
+                        b, switch_intervals(a, b)));
+      end
     end
     env.ctrl_value = CTRL_REFRESH_EN | (hash ? CTRL_HASH_EN : 0) | (drain ? CTRL_DRAIN_MODE : 0) |
         {22'h0, 2'(boot_sp), 8'h0};
@@ -577,6 +695,7 @@ class fy_test_stress extends fy_test_feature;
     logic [31:0] value;
     bit level_met;
     do target = $urandom % NUM_SP; while (target == expected_sp);
+    if (credit_case && n_switch < 2) target = (n_switch == 0) ? 2 : 1;
     drain = $urandom % 2;
     env.set_ctrl(drain ? (env.ctrl_value | CTRL_DRAIN_MODE) : (env.ctrl_value & ~CTRL_DRAIN_MODE));
     shadow[REG_CTRL] = env.ctrl_value;
@@ -739,6 +858,8 @@ class fy_test_stress extends fy_test_feature;
     if (sp == expected_sp || $time - sp_left_at[sp] < 5us) return;
     t = random_timing(sp, env.dev_cfg.timing[sp].t_refipb, min_tras);
     env.dev_cfg.timing[sp] = t;
+    keep_switches_supported(sp);
+    t = env.dev_cfg.timing[sp];
     program_timing_table(sp);
     n_reprogram++;
     fy_tb_log::info("stress", $sformatf("SP%0d timing:%s", sp, describe_timing(t)));
@@ -844,8 +965,10 @@ class fy_test_stress extends fy_test_feature;
     while (!traffic_done) begin
       #(fy_urand_range(300, 2500) * 1ns);
       if (traffic_done) break;
-      // The first event is a switch, so every run has one.
-      choice = (n_switch == 0) ? EV_SWITCH : weighted[$urandom%weighted.size()];
+      // The first event is a switch, so every run has one. The credit case
+      // starts with its two recorded switches.
+      choice = (n_switch == 0 || (credit_case && n_switch < 2)) ? EV_SWITCH :
+          weighted[$urandom%weighted.size()];
       fy_tb_log::info("stress", choice.name());
       case (choice)
         EV_SWITCH: switch_event();
@@ -914,6 +1037,10 @@ class fy_test_stress extends fy_test_feature;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) env.phy[ch].ack_delay_cycles = fy_urand_range(1, 12);
     boot_sp = $urandom % NUM_SP;
     void'($value$plusargs("boot_sp=%d", boot_sp));
+    if (credit_case) begin
+      set_credit_tables();
+      boot_sp = 1;
+    end
     hash = $urandom % 2;
     drain = $urandom % 2;
     read_pct = fy_urand_range(30, 80);
@@ -1063,5 +1190,6 @@ function automatic fy_test fy_make_stress_test(string name, fy_tb_env env);
   fy_test_stress stress;
   if (!(name inside {"stress", "stress-refresh-credit"})) return null;
   stress = new(env);
+  stress.credit_case = (name == "stress-refresh-credit");
   return stress;
 endfunction

@@ -456,6 +456,8 @@ function automatic fy_test fy_make_switch_test(string name, fy_tb_env env);
       clkstop = new(env);
       return clkstop;
     end
+    "switch-refedge-hold", "switch-refedge-drain", "pd-idle-sp1", "pd-idle-sp2":
+    return fy_make_refresh_test(name, env);
     default: return fy_make_reset_test(name, env);
   endcase
 endfunction

@@ -155,16 +155,35 @@ yet built, with its reason.
 - `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
   the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
   tREFIpb of 32 cycles at SP1, and channel 1 then owes more than eight
-  refreshes (assertion `a_no_postpone_past_max` in fy_refresh). The same
-  seed passes with tXSR of 35 or less. The specification does not bound
-  tXSR, the switch time or `REFCFG.SETTLE` against tREFIpb, so either it
-  gets such a bound or the refresh unit must pull refreshes in ahead of a
-  switch. The trace also shows per-bank refreshes between the MRW entries of
-  a switch, and the specification lists settling before PREAB and the MRW
-  entries without saying whether that order is binding.
-- The specification does not say when refreshes of open banks are pulled in.
-  In one stress run at SP1 with PD_IDLE above tREFIpb, a channel with open
-  rows refreshed each bank only when due and never entered power-down.
+  refreshes (assertion `a_no_postpone_past_max` in fy_refresh). The test now
+  sets those recorded tables and its first two switches by name. The setting
+  is within the switch bound of the settle rule (Na + Nb of 14 or less), so
+  the switch must keep the owed count within eight. The refresh unit of this
+  tree also issues a REFpb between the MRW entries of the switch, which the
+  device model flags as `refresh_in_switch`.
+- The device model flags `refresh_in_switch` in `make top-stress` (P4 seeds
+  2 and 5), `make top-switch-reflimit-hold` and
+  `make top-switch-reflimit-drain`: the refresh unit of this tree issues a
+  REFpb after the PREAB of a switch and before or between its MRW entries,
+  with the credit well below its limit. `top-stress` is not listed in
+  KNOWN_FAILS because it must pass once the settle rule is built in. The two
+  postpone-limit switch tests are listed, because with the settle rule built
+  in they stop on the assertion `a_before_within_budget` of fy_fsw instead.
+- `make top-switch-refedge-hold` and `make top-switch-refedge-drain` fail
+  (listed in KNOWN_FAILS). A switch whose programmed waits span exactly 14
+  refresh intervals, requested with eight refreshes owed, is run in each
+  mode. Here the registers take a SETTLE of +7 or -9, a tXSR above
+  7 tREFIpb - 16 and a tREFIpb below (tXSR + 16) / 7 without `PSLVERR`, and
+  the switch issues a REFpb among its MRW entries. With the settle rule built
+  in the same runs stop on `a_before_within_budget`.
+- `make top-pd-idle-sp1` and `make top-pd-idle-sp2` fail (listed in
+  KNOWN_FAILS). With a row open in every bank, PD_IDLE at 2 tREFIpb and 64
+  idle intervals, the channels here enter power-down with banks open and
+  wait a new PD_IDLE after each refresh (47% of the time in power-down at
+  SP1, 42% at SP2, against 72% and 53% the rule allows at the reset tables).
+  With the re-entry rule built in, banks are closed at PD_IDLE / 2 but the
+  channel takes 214 (SP1) and 123 (SP2) cycles from PDX back to PDE, which
+  gives 57% and 53%.
 - A bank whose only urgent hit was picked in the last cycle offers no second
   hit in the next one, so it takes a column command on consecutive cycles
   only from non-urgent hits.
