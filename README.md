@@ -160,15 +160,16 @@ yet built, with its reason.
   is within the switch bound of the settle rule (Na + Nb of 14 or less), so
   the switch must keep the owed count within eight. The refresh unit of this
   tree also issues a REFpb between the MRW entries of the switch, which the
-  device model flags as `refresh_in_switch`.
-- The device model flags `refresh_in_switch` in `make top-stress` (P4 seeds
-  2 and 5), `make top-switch-reflimit-hold` and
-  `make top-switch-reflimit-drain`: the refresh unit of this tree issues a
+  device model flags as `refresh_in_switch`. With the settle rule built in
+  the test passes.
+- `make top-stress` (P4 seeds 2 and 5), `make top-switch-reflimit-hold` and
+  `make top-switch-reflimit-drain` fail (listed in KNOWN_FAILS). The device
+  model flags `refresh_in_switch`: the refresh unit of this tree issues a
   REFpb after the PREAB of a switch and before or between its MRW entries,
-  with the credit well below its limit. `top-stress` is not listed in
-  KNOWN_FAILS because it must pass once the settle rule is built in. The two
-  postpone-limit switch tests are listed, because with the settle rule built
-  in they stop on the assertion `a_before_within_budget` of fy_fsw instead.
+  with the credit well below its limit. With the settle rule built in, seed 5
+  and `top-stress-refresh-credit` pass, while seed 2 (a switch from SP0 whose
+  waits span at most 4 intervals) and both postpone-limit switch tests stop
+  on the assertion `a_before_within_budget` of fy_fsw.
 - `make top-switch-refedge-hold` and `make top-switch-refedge-drain` fail
   (listed in KNOWN_FAILS). A switch whose programmed waits span exactly 14
   refresh intervals, requested with eight refreshes owed, is run in each
