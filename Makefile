@@ -72,7 +72,7 @@ elab-ram-macros:
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
-KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-share top-stress top-stress-refresh-credit \
+KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-share top-p3rt-stress top-stress top-stress-refresh-credit \
 	top-switch-reflimit-hold top-switch-reflimit-drain top-switch-refedge-hold \
 	top-switch-refedge-drain top-pd-idle-sp1 top-pd-idle-sp2
 

@@ -162,14 +162,16 @@ yet built, with its reason.
   tree also issues a REFpb between the MRW entries of the switch, which the
   device model flags as `refresh_in_switch`. With the settle rule built in
   the test passes.
-- `make top-stress` (P4 seeds 2 and 5), `make top-switch-reflimit-hold` and
-  `make top-switch-reflimit-drain` fail (listed in KNOWN_FAILS). The device
+- `make top-stress` (P4 seeds 2 and 5), `make top-p3rt-stress` (seeds 1 and
+  5), `make top-switch-reflimit-hold` and `make top-switch-reflimit-drain`
+  fail (listed in KNOWN_FAILS). The device
   model flags `refresh_in_switch`: the refresh unit of this tree issues a
   REFpb after the PREAB of a switch and before or between its MRW entries,
-  with the credit well below its limit. With the settle rule built in, seed 5
-  and `top-stress-refresh-credit` pass, while seed 2 (a switch from SP0 whose
-  waits span at most 4 intervals) and both postpone-limit switch tests stop
-  on the assertion `a_before_within_budget` of fy_fsw.
+  with the credit well below its limit. With the settle rule built in, P4
+  seed 5, P3RT seed 2 and `top-stress-refresh-credit` pass, while P4 seed 2
+  (a switch from SP0 whose waits span at most 4 intervals), P3RT seeds 1 and
+  5 and both postpone-limit switch tests stop on the assertion
+  `a_before_within_budget` of fy_fsw.
 - `make top-switch-refedge-hold` and `make top-switch-refedge-drain` fail
   (listed in KNOWN_FAILS). A switch whose programmed waits span exactly 14
   refresh intervals, requested with eight refreshes owed, is run in each
