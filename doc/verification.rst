@@ -546,7 +546,23 @@ from one run of ``make mutant-equiv``.
      - abc pdr
      - PASS
      - 6
+   * - ``mutants:m30``
+     - ``DEPTH=4``
+     - unbounded, induction over one cycle
+     - smtbmc yices, depth 4
+     - PASS
+     - 64
 
 Other queue depths are not proved. We also ran the task by hand with the age
 assumption removed, and with a row that inverts the same-bank compare, and
 both ended in FAIL, with ``first_o`` among the outputs that differ.
+
+Row m30 resets ``ref_mask_q`` of ``fy_sched_pick`` to one. The mask gates
+only the refresh requests, and ``fy_sched`` registers those requests with a
+reset value of zero, so they are low in reset and in the first cycle after
+it. From the first edge out of reset the mask is loaded from ``ref_done_o``
+and ``refab_done_o``, which are then low in both copies. The miter assumes
+that contract and asserts equal outputs and equal registers of the two
+copies, the mask only from the second cycle out of reset, so induction
+closes over one cycle. With the contract removed the task ends in FAIL on
+``a_outputs_equal``. abc pdr did not finish on this miter in ten minutes.

@@ -1,16 +1,30 @@
 [tasks]
+m30
 m40
 
 [options]
+m30: mode prove
+m30: depth 4
 m40: mode prove
 
 [engines]
+m30: smtbmc yices
 m40: abc pdr
 
 [script]
+m30: exec -expect-return 0 -- bash apply_mutant.sh mutants.tsv m30 fy_sched_pick.sv fy_sched_pick_m30.sv
+m30: read_slang -D SYNTHESIS +incdir+. -f files_m30.f --top fy_formal_m30 -G DEPTH=4
 m40: exec -expect-return 0 -- bash apply_mutant.sh mutants.tsv m40 fy_sched_stage1.sv fy_sched_stage1_m40.sv
 m40: read_slang -D SYNTHESIS +incdir+. -f files_m40.f --top fy_formal_m40 -G DEPTH=4
-prep -top fy_formal_m40
+m30: prep -top fy_formal_m30
+m40: prep -top fy_formal_m40
+
+[file files_m30.f]
+fy_pkg.sv
+fy_sched_pkg.sv
+fy_sched_pick.sv
+fy_sched_pick_m30.sv
+fy_formal_m30.sv
 
 [file files_m40.f]
 fy_pkg.sv
@@ -26,6 +40,8 @@ fy_formal_m40.sv
 ../../rtl/sched/fy_sched_pkg.sv
 ../../rtl/sched/fy_sched_older.sv
 ../../rtl/sched/fy_sched_stage1.sv
+../../rtl/sched/fy_sched_pick.sv
 ../../dv/mutants/mutants.tsv
 apply_mutant.sh
 fy_formal_m40.sv
+fy_formal_m30.sv
