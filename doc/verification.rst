@@ -565,4 +565,4 @@ and ``refab_done_o``, which are then low in both copies. The miter assumes
 that contract and asserts equal outputs and equal registers of the two
 copies, the mask only from the second cycle out of reset, so induction
 closes over one cycle. With the contract removed the task ends in FAIL on
-``a_outputs_equal``. abc pdr did not finish on this miter in ten minutes.
+``a_outputs_equal``. abc pdr had not finished on this miter after six minutes.
