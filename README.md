@@ -102,16 +102,18 @@ stated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.98% and 99.98% | `make top-perf-seq` |
-| Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 63.6% and 64.2% | `make top-perf-rand` |
-| Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.6% (worst window) | `make top-isolation` |
-| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 80.9, 99th percentile 71, mean 50.2 over 588 reads | `make top-p3rt-rt-latency` |
-| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 68 (16 beats) | `make top-p3rt-rt-budget` |
+| Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.98% and 99.99% | `make top-perf-seq` |
+| Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.3% and 62.5% | `make top-perf-rand` |
+| Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.7% (worst window) | `make top-isolation` |
+| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 76, 99th percentile 69, mean 50.5 over 585 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 69 (12 beats), 64 at 16 beats | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 34 to 46 cycles over 4 cases | `make top-p3rt-rt-inherit` |
-| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 30 worst, 20.2 mean over 12 switches | `make top-switch` |
-| Switch overhead, drain mode | at most 96 cycles | 21 worst, 17.3 mean over 12 switches | `make top-switch` |
-| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 34 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
-| Lone read behind three write streams | served within its wait bound | 49 cycles | `make top-lone-read` |
+| Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 34 worst, 18.5 mean over 12 switches | `make top-switch` |
+| Switch overhead, drain mode | at most 96 cycles | 18 worst, 15.8 mean over 12 switches | `make top-switch` |
+| Switch with 8.01 refreshes owed and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 35 (hold), 14 (drain) | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
+| Switch whose programmed waits span 14 refresh intervals, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | every bank within its postpone limit | at most 8.28 owed in absolute time (eight plus the interval not yet counted), no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
+| Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
+| Lone read behind three write streams | served within its wait bound | 47 cycles | `make top-lone-read` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1242 ps, fy_regs 907 ps | `make synth-unit` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
@@ -153,6 +155,20 @@ yet built, with its reason.
   that combines the timing table of one set point with the MRW table of
   another, is not checked on the write. A switch past the bound runs with the level
   at -8 and can owe more than eight refreshes.
+- The settle rule allows 48 sequence cycles per phase of a switch and 4 per
+  MRW entry. These allowances come from the sequences seen in simulation,
+  where a P3RT self-refresh entry needed more than 16, and are checked by
+  the assertions `a_before_within_budget` and `a_after_within_budget` of
+  fy_fsw in simulation only. The register check on tXSR against tREFIpb
+  still uses 16.
+- The stress test's draws and `make top-switch-refedge-hold` and
+  `make top-switch-refedge-drain` compute the switch bound with an earlier
+  form of the settle rule (16 cycles per phase, no term for the longest of
+  tRFCab, tRFCpb, tRAS and tWR). The edge tests therefore run a little past
+  the bound of the specification rather than at it, and the stress draws
+  may include switches past it. All of them pass, with at most 8.28
+  refreshes owed in absolute time, but the edge of the final rule is not
+  tested.
 - Power-down closes banks left open with one PREAB at half of `PD_IDLE`, so
   a short gap in traffic longer than that loses the open rows of the
   channel.
