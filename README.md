@@ -164,7 +164,7 @@ yet built, with its reason.
 - The stress test's draws and `make top-switch-refedge-hold` and
   `make top-switch-refedge-drain` compute the switch bound with an earlier
   form of the settle rule (16 cycles per phase, no term for the longest of
-  tRFCab, tRFCpb, tRAS and tWR). The edge tests therefore run a little past
+  tRFCab, tRFCpb, tRAS and tWR). The edge tests therefore run past
   the bound of the specification rather than at it, and the stress draws
   may include switches past it. All of them pass, with at most 8.28
   refreshes owed in absolute time, but the edge of the final rule is not
