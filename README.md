@@ -161,6 +161,14 @@ yet built, with its reason.
   the assertions `a_before_within_budget` and `a_after_within_budget` of
   fy_fsw in simulation only. The register check on tXSR against tREFIpb
   still uses 16.
+- The scheduler registers the refresh requests, so it sees a request one
+  cycle after the refresh unit raises or drops it. In the first cycle of the
+  hold that follows settling it can still serve a request raised before the
+  hold, and the assertion `a_hold_at_limit` of fy_refresh, which allows a
+  refresh in the hold only at the postpone limit, would then fail, although
+  such a refresh comes before the PREAB and not between MRW entries. No test
+  has hit it. For the same reason an urgent refresh has tREFIpb minus one
+  cycle to be served.
 - The stress test's draws and `make top-switch-refedge-hold` and
   `make top-switch-refedge-drain` compute the switch bound with an earlier
   form of the settle rule (16 cycles per phase, no term for the longest of
