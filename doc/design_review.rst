@@ -219,9 +219,11 @@ Second review
      - Over-budget ports whose requests are all urgent take precedence over a
        port within budget, which then gets only starvation grants.
      - medium
-     - Urgency raises a general port only while it is within budget, and the
-       real-time port always.
-     - ``make unit-qos`` (class order of every grant)
+     - Urgency raises a port only while it is within budget. The real-time
+       port was first excepted, and a saturating all-urgent real-time port
+       then starved a 25% port, so it now follows the same rule.
+     - ``make unit-qos`` (class order of every grant, cases rt_over_budget,
+       rt_rate and rt_share)
    * - R22
      - The real-time port accepts 64 reads of 16 beats, and the last one waits
        behind about 1,000 beats, far past 300 cycles.
