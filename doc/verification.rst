@@ -137,7 +137,8 @@ Errors and refused commands
      - ``unit-regs``, ``top-apb-errors``, ``top-p3rt-apb-errors``
    * - Refused commands: CMD while a command is pending
      - regs lines and branches
-     - ``top-apb-errors``, ``top-p3rt-apb-errors``
+     - ``top-apb-errors``, ``top-p3rt-apb-errors`` (``INT_STATUS.CMD_REFUSED``
+       after every refused write)
 
 Corner cases
 ------------
@@ -152,7 +153,8 @@ Corner cases
    * - Switch requested with eight refreshes owed and writes above WR_HIGH
      - ``fy_lpddrc.c_switch_ref_limit_wr_high``, ``fy_refresh.c_credit_at_max``
      - ``top-switch-reflimit-hold``, ``top-switch-reflimit-drain``,
-       ``top-switch-loaded``
+       ``top-switch-loaded``, ``top-switch-refedge-hold``,
+       ``top-switch-refedge-drain``, ``top-stress-refresh-credit``
    * - PHY read error on the last read before a switch
      - ``fy_lpddrc.c_rderr_last_read_switch``
      - ``top-switch-rderr``
@@ -186,7 +188,9 @@ Resets, switches, power states and variants
        after it
      - core lines and branches
      - ``top-reset-ctrl``, ``top-reset-ctrl-phase``, ``top-reset-wbeats``,
-       ``top-p3rt-ctrl-reset-writes``, ``unit-rdret`` (``reset``)
+       ``top-p3rt-ctrl-reset-writes``, ``unit-rdret`` (``reset``),
+       ``top-reset-ctrl-edge`` and ``top-p3rt-reset-ctrl-edge`` (an address
+       in the first or second ``aclk_i`` cycle after ``cresetn_i`` falls)
    * - APB reset alone in mid-traffic, access in the first cycle after it
      - regs lines and branches
      - ``top-reset-apb``, ``unit-regs``
@@ -199,14 +203,17 @@ Resets, switches, power states and variants
    * - Every power-state transition
      - ``cg_power.cp_move`` (active, power-down, self-refresh, clock stopped)
      - ``top-powerdown``, ``top-selfrefresh``, ``top-p3rt-powerdown``,
-       ``top-p3rt-selfrefresh``, ``top-p3rt-pd-race``
+       ``top-p3rt-selfrefresh``, ``top-p3rt-pd-race``, ``top-pd-idle-sp1``,
+       ``top-pd-idle-sp2`` (re-entry with banks left open)
    * - P4 variant
      - all of the above on the P4 bench
      - every ``top-<name>`` test
    * - P3RT variant, real-time port latency and prefetch watermark
      - ``fy_lpddrc.c_rt_read_behind_over_budget``
      - every ``top-p3rt-<name>`` test, ``top-p3rt-rt-latency``,
-       ``top-p3rt-rt-budget``, ``top-p3rt-rt-watermark``
+       ``top-p3rt-rt-budget``, ``top-p3rt-rt-watermark``,
+       ``top-p3rt-rt-over-budget``, ``top-p3rt-rt-isolation``,
+       ``top-p3rt-share``
 
 Note that ``c_region_fail_mid_burst`` is a refused beat after the first
 beat of a burst, so a burst refused from its first beat also hits it. A burst
