@@ -163,13 +163,22 @@ clean:
 # design config and every output under build/syn. synth runs synth-p4 and
 # synth-p3rt, which take the variant tops whole. synth-unit takes
 # UNIT=<module> and, optionally, UNIT_PARAMS="NAME=VALUE ...". pnr lays out
-# each design in PNR_DESIGNS, with parameters from PNR_PARAMS_<design>.
+# each design in PNR_DESIGNS from scratch, as the module PNR_TOP_<design>
+# (the design itself by default) with parameters from PNR_PARAMS_<design> and
+# an estimated clock insertion delay in ps from PNR_LATENCY_<design>.
 SYN_DIR := $(BUILD)/syn
 SYN_CORES ?= 2
 UNIT ?=
 UNIT_PARAMS ?=
-PNR_DESIGNS ?= fy_refresh fy_qos fy_rdret fy_fsw fy_regs fy_mapq
+PNR_DESIGNS ?= fy_refresh fy_fsw fy_rdret fy_port fy_port_rt fy_regs fy_qos fy_mapq fy_sched
+
+# The real-time port of P3RT is port 2, read-only, with deadlines from ARUSER.
+PNR_TOP_fy_port_rt ?= fy_port
+PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
+# Past 40,000 cells at 48 entries, so laid out with a 16-entry queue.
+PNR_PARAMS_fy_mapq ?= DEPTH=16
+PNR_PARAMS_fy_sched ?= DEPTH=16
 
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)) \
@@ -216,14 +225,22 @@ synth-unit:
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 
+PNR_FLOW = $(SYN_FLOW) FY_NAME=$* FY_TOP=$(or $(PNR_TOP_$*),$*) FY_PARAMS="$(PNR_PARAMS_$*)" \
+	$(if $(PNR_LATENCY_$*),FY_LATENCY=$(PNR_LATENCY_$*))
+
 pnr-%:
 	@mkdir -p $(SYN_DIR)
 	@rm -f $(SYN_DIR)/$*.signoff
 	@date +%s > $(SYN_DIR)/$*.pnr_start
-	$(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" finish
-	FY_SUMMARY=$(abspath $(SYN_DIR)/$*.signoff) $(SYN_FLOW) FY_TOP=$* FY_PARAMS="$(PNR_PARAMS_$*)" \
+	$(PNR_FLOW) clean_all
+	$(PNR_FLOW) finish
+	FY_SUMMARY=$(abspath $(SYN_DIR)/$*.signoff) $(PNR_FLOW) \
 	  run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=7_signoff
 	@test -s $(SYN_DIR)/$*.signoff || { echo "$*: no signoff summary"; exit 1; }
+	@awk '$$NF == "cells" && $$1 ~ /^[0-9]+$$/ { cells = $$1 } \
+	  END { if (cells == "") { print "$*: no cell count in synth_stat.txt" > "/dev/stderr"; exit 1 } \
+	    print "cells after synthesis: " cells }' \
+	  $(SYN_DIR)/reports/asap7/$*/base/synth_stat.txt >> $(SYN_DIR)/$*.signoff
 	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$*.pnr_start) ))" >> $(SYN_DIR)/$*.signoff
 	@cat $(SYN_DIR)/$*.signoff
 	@grep -qx 'result: PASS' $(SYN_DIR)/$*.signoff

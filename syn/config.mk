@@ -3,12 +3,15 @@ export PLATFORM = asap7
 # DESIGN SELECTION
 # FY_TOP is a variant top (fy_lpddrc_p4, fy_lpddrc_p3rt) or a single unit
 # (fy_sched). FY_PARAMS overrides top-level parameters as NAME=VALUE words.
+# FY_NAME names the build folders, so that two configurations of one unit
+# can be built side by side.
 FY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 FY_TOP ?= fy_lpddrc_p4
 FY_PARAMS ?=
+FY_NAME ?= $(FY_TOP)
 
 export DESIGN_NAME = $(FY_TOP)
-export DESIGN_NICKNAME = $(FY_TOP)
+export DESIGN_NICKNAME = $(FY_NAME)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(FY_PARAMS))
 
 # SOURCES
@@ -58,13 +61,13 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 # A unit gets its die sized from its pin count where that is the larger, and
-# a larger buffer budget and a margin for hold repair.
-ifeq ($(filter fy_lpddrc_%,$(FY_TOP)),)
-export PRE_FLOORPLAN_TCL = $(FY_ROOT)/syn/floorplan.tcl
-export PRE_CTS_TCL = $(FY_ROOT)/syn/repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(FY_ROOT)/syn/repair.tcl
-# Hold is repaired on estimated parasitics, so a margin is kept for the
+# its ports are timed against its estimated clock insertion delay (see the
+# SDC). Hold is repaired on estimated parasitics, so a margin is kept for the
 # extracted ones.
+ifeq ($(filter fy_lpddrc_%,$(FY_TOP)),)
+FY_LATENCY ?= 150
+export FY_CLOCK_LATENCY = $(FY_LATENCY)
+export PRE_FLOORPLAN_TCL = $(FY_ROOT)/syn/floorplan.tcl
 export HOLD_SLACK_MARGIN = 10
 # The floorplan step does not see the pin placer's own variables.
 export FY_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)

@@ -121,18 +121,44 @@ foreach port [get_ports *] {
   }
 }
 
+# PORT CLOCKS
+# The blocks around a unit launch and capture on the same clock tree as the
+# unit, so a unit's ports are timed against a virtual copy of each clock,
+# whose source latency is the unit's estimated insertion delay
+# (FY_CLOCK_LATENCY, in ps). Until the tree is built the real clock carries
+# the same estimate as ideal latency, so the port budgets before and after
+# clock tree synthesis are alike. A variant top keeps its ports on the real
+# clocks with no latency, because the system around it has a tree of its own.
+set port_latency 0
+if {[info exists ::env(FY_CLOCK_LATENCY)] && $::env(FY_CLOCK_LATENCY) ne ""} {
+  set port_latency $::env(FY_CLOCK_LATENCY)
+}
+set port_clocks [dict create]
+dict for {clock period} $clock_periods {
+  if {$port_latency > 0} {
+    create_clock -name ${clock}_ports -period $period
+    set_clock_latency -source $port_latency [get_clocks ${clock}_ports]
+    set_clock_latency $port_latency [get_clocks $clock]
+    dict set port_clocks $clock ${clock}_ports
+  } else {
+    dict set port_clocks $clock $clock
+  }
+}
+
 # INPUT AND OUTPUT DELAYS
 dict for {clock ports} $domain_inputs {
   set period [dict get $clock_periods $clock]
-  set_input_delay -clock $clock -max [expr {$period * $io_share}] $ports
-  set_input_delay -clock $clock -min $input_delay_min $ports
+  set port_clock [dict get $port_clocks $clock]
+  set_input_delay -clock $port_clock -max [expr {$period * $io_share}] $ports
+  set_input_delay -clock $port_clock -min $input_delay_min $ports
   set_driving_cell -lib_cell $port_driver -pin Y $ports
 }
 
 dict for {clock ports} $domain_outputs {
   set period [dict get $clock_periods $clock]
-  set_output_delay -clock $clock -max [expr {$period * $io_share}] $ports
-  set_output_delay -clock $clock -min [expr {-$output_hold}] $ports
+  set port_clock [dict get $port_clocks $clock]
+  set_output_delay -clock $port_clock -max [expr {$period * $io_share}] $ports
+  set_output_delay -clock $port_clock -min [expr {-$output_hold}] $ports
   set_load $port_load $ports
 }
 
@@ -142,8 +168,8 @@ dict for {clock ports} $domain_outputs {
 # groups is timed. Note that this also leaves the skew between the bits of a
 # gray-coded FIFO pointer unchecked.
 set clock_groups {}
-foreach clock [dict keys $clock_periods] {
-  lappend clock_groups -group $clock
+dict for {clock port_clock} $port_clocks {
+  lappend clock_groups -group [lsort -unique [list $clock $port_clock]]
 }
 if {[dict size $clock_periods] > 1} {
   set_clock_groups -asynchronous {*}$clock_groups

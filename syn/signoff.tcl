@@ -37,6 +37,32 @@ foreach corner {WC BC} {
   report_checks -path_delay min_max -corner $corner -group_path_count 1 -digits 1
 }
 
+# CLOCK INSERTION DELAY
+# The smallest and largest latency to a register of each clock, to set the
+# unit's estimate in the SDC by. Virtual clocks have no tree.
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] == 0} {
+    continue
+  }
+  foreach corner {WC BC} {
+    sta::redirect_string_begin
+    report_clock_latency -clock $clock -scene $corner -digits 1
+    set text [sta::redirect_string_end]
+    set latencies [regexp -all -inline -line {^\s*([0-9.]+)\s+([0-9.]+) latency$} $text]
+    if {[llength $latencies] == 0} {
+      error "no clock latency for [get_name $clock] at corner $corner"
+    }
+    set earliest {}
+    set latest {}
+    foreach {line early late} $latencies {
+      lappend earliest $early
+      lappend latest $late
+    }
+    lappend results [format "clock insertion delay %s %s (ps): %.1f to %.1f" $corner \
+      [get_name $clock] [tcl::mathfunc::min {*}$earliest] [tcl::mathfunc::max {*}$latest]]
+  }
+}
+
 # ROUTING
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
