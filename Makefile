@@ -178,7 +178,7 @@ PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
 PNR_LATENCY_fy_refresh ?= 65
 PNR_LATENCY_fy_fsw ?= 110
-PNR_LATENCY_fy_rdret ?= 150
+PNR_LATENCY_fy_rdret ?= 115
 # Past 40,000 cells at 48 entries, so laid out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16
 PNR_PARAMS_fy_sched ?= DEPTH=16

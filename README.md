@@ -90,7 +90,7 @@ and is reported as KNOWN without failing the run.
 | `make model` | Murphi ordering models (outside CI) |
 | `make synth-unit UNIT=fy_qos` | one unit through ASAP7 synthesis and timing at 320 MHz |
 | `make synth` | `synth-p4` and `synth-p3rt`, each variant whole through ASAP7 synthesis and timing per clock (outside CI) |
-| `make pnr` | layout of the smaller units one by one from the same config and SDC (outside CI) |
+| `make pnr` | layout of every unit one by one from the same config and SDC, `make pnr-fy_sched` for one (outside CI) |
 
 The C register header is `sw/fy_lpddrc_regs.h`.
 
@@ -114,23 +114,56 @@ stated.
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 605 ps, fy_refresh 1024 ps, fy_mapq 962 ps, fy_port 660 ps, fy_rdret 1481 ps, fy_fsw 1488 ps, fy_regs 907 ps | `make synth-unit` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | cclk +344.6 ps, aclk0 to aclk3 +1,464.5, +1,464.5, +1,464.5, +1,439.6 ps, pclk +3,370.3 ps; 643,619 cells, 46 macros, 97,693 µm² | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | cclk +306.1 ps, aclk0 +1,436.7 ps, aclk1 +1,464.9 ps, rt_aclk +768.1 ps, pclk +3,438.0 ps; 522,059 cells, 37 macros, 78,800 µm² | `make synth-p3rt` |
-| Run time of a whole variant | well under an hour on one machine | P4 72 min wall, 41.5 CPU-minutes in synthesis; P3RT 69 min wall, 35.5 CPU-minutes (see the known issues) | `make synth` |
 | Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | -241.0 ps on 153 input-to-register endpoints, +441.8 ps register to register; 63,434 cells, 7,518 µm², 6.5 CPU-minutes | `make synth-unit UNIT=fy_sched` |
-| Layout of the smaller units | every net routed, no DRC, no negative slack | fy_refresh passes (486 cells, setup +947.0 ps slow and +1,118.2 ps fast, hold +14.2 ps); fy_fsw passes (6,422 cells, setup +1,263.3 ps, hold +11.1 ps); see the known issues for the others | `make pnr` |
+
+Synthesis of a whole variant has no target in the requirements. `make synth`
+took 72 minutes of wall time for P4, with 41.5 CPU-minutes in synthesis, and
+69 minutes for P3RT, with 35.5 CPU-minutes, on a machine shared with other
+builds.
+
+## Layout
+
+Each unit is laid out alone on ASAP7 by `make pnr-<design>`, from the same
+config and SDC as synthesis, at 320 MHz on cclk and aclk and 100 MHz on the
+APB clock. A unit passes with every net routed, no violation in the router's
+DRC report and no negative setup or hold slack at the slow (WC) and fast (BC)
+corners on extracted parasitics. `make pnr` runs every row below.
+
+The blocks around a unit launch and capture on the same clock tree, so a
+unit's ports are timed against a virtual clock whose source latency is the
+unit's estimated insertion delay (`PNR_LATENCY_<design>` in the Makefile,
+130 ps unless given). Logic outside the unit keeps 30% of the cycle on every
+port. Before clock tree synthesis the real clock carries the same estimate as
+ideal latency. The tree is about twice as slow at WC as at BC, and one SDC
+serves both corners, so the estimate is the mean of the unit's insertion
+delay at the two corners, as `make pnr-<design>` reports it. Hold is
+repaired by the flow alone, within its own buffer budget, with a margin of
+25 ps for the difference between estimated and extracted parasitics. A unit past 40,000 cells after synthesis is
+laid out at reduced sizes through its parameters, with the 256-bit datapath
+and every clock kept.
+
+| Design | Cells after synthesis | Sizes | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time | Result | Make target |
+|---|---|---|---|---|---|---|---|---|
+| fy_refresh | 409 | full | +946.7 / +1,117.7 | +44.3 / +22.5 | 0 | 6 min | pass | `make pnr-fy_refresh` |
+| fy_fsw | 3,959 | full | +1,264.1 / +1,686.2 | +62.3 / -10.4 | 0 | 71 min | fail (first attempt, 150 ps estimate) | `make pnr-fy_fsw` |
+| fy_rdret | 4,354 | full | +1,297.6 / +1,708.1 | +68.9 / -15.7 | 0 | 89 min | fail (first attempt, 150 ps estimate) | `make pnr-fy_rdret` |
+| fy_qos | 12,469 | full (`NUM_PORTS=4`) | not reached | -30.5 at clock tree synthesis | not reached | 25 min to the stop | fail (first attempt, 130 ps estimate) | `make pnr-fy_qos` |
+| fy_port, real-time port | 56,782 | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port_rt` |
+| fy_port | not run | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port` |
+| fy_regs | not run | full | not run | not run | not run | | not run | `make pnr-fy_regs` |
+| fy_mapq | not run | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_mapq` |
+| fy_sched | 63,434 at 48 entries | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_sched` |
+
+The real-time port row is fy_port as P3RT instantiates it (`PORT_ID=2`,
+`READ_ONLY=1`, `USE_ARUSER=1`). The first attempts of fy_fsw and fy_rdret
+ran with a 150 ps estimate and a 10 ps hold margin, and the first attempt of
+fy_qos with a 130 ps estimate and a 25 ps margin.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- `make synth` runs 69 to 72 minutes per variant on a machine shared with
-  other builds (load 10 to 30 on eight cores), with 35.5 and 41.5 CPU-minutes
-  in synthesis, so "well under an hour" is missed after two attempts. Each
-  scheduler stage-one reduction is its own module now, and
-  `make synth-unit UNIT=fy_sched` takes 6.5 CPU-minutes of synthesis against
-  about 21 before. What remains is spread over the uniquified instances: the
-  four ports and two channels are each synthesized separately, so sharing
-  one module per unit would be the next step.
 - `make synth-unit UNIT=fy_sched` ends at -241.0 ps on 153 endpoints after
   two restructures. Every failing path starts at `ref_bank_i` and runs
   through the refresh lock, the column and row picks into the bank timers,
@@ -138,20 +171,28 @@ yet built, with its reason.
   register the unit has +441.8 ps. In both variants the worst cclk path runs
   from a fy_refresh register into the same bank timers and meets timing with
   +306.1 ps (P3RT) and +344.6 ps (P4).
-- `make pnr`: fy_refresh and fy_fsw pass. A unit's die is sized from its
-  pin count where the pins need more edge than 40% utilization gives, and
-  hold repair may add buffers up to half the cell count (through a wrapper of
-  the flow's repair step, so it depends on the installed flow). fy_rdret
-  routes clean with setup +1,440.1 ps but misses hold by 0.5 ps at the slow
-  corner after extraction (run before the 10 ps hold margin now in the
-  config). fy_qos stops in clock tree synthesis at the resizer's buffer
-  limit with hold at -92 ps after 9,792 hold buffers, and fy_mapq had 12,167
-  hold endpoints at -338 ps at CTS and was stopped unfinished. The likely cause is
-  the SDC: inputs are timed from 50 ps after an ideal clock edge with no
-  clock latency, so a register fed straight from an input misses hold by the
-  clock tree's insertion delay (158 ps in fy_fsw, 346 ps in fy_qos). fy_regs
-  was in global routing with the earlier settings when this was written. The
-  gate-level run from X has not been done.
+- `make pnr`: only fy_refresh passes so far. fy_fsw and fy_rdret route
+  clean with setup to spare but miss hold at the fast corner by 10.4 and
+  15.7 ps, on registers that drive output ports. Their first attempts used
+  the slow-corner insertion delay as the estimate, so at BC, where the tree
+  is about half as slow, each output needed about 85 ps of hold buffers,
+  and the extracted parasitics came out about 20 ps worse than the estimated
+  ones the flow repaired on. The second attempts use the mean of both
+  corners (110 and 115 ps) and a 25 ps margin.
+- `make pnr-fy_qos` stops in clock tree synthesis at the flow's buffer
+  limit, with hold at -30.5 ps after 3,916 hold buffers on paths from the
+  request inputs into the admission registers. Its 5,168 pins set the die
+  (8.5% utilization), so its clock tree has five buffer levels and its
+  insertion delay is well above the 130 ps estimate it ran with. Because one
+  latency serves both corners, a larger estimate moves the hold buffers from
+  its inputs at WC to its outputs at BC, so a pass may need a per-corner
+  latency, which the SDC cannot express.
+- fy_port has 56,782 cells after synthesis in its real-time configuration,
+  past 40,000, and the general port is larger. Its sizes (the crossing FIFO
+  depths of the port package, MAX_READS and ROB_BANK_SLOTS) are package
+  constants rather than module parameters, so it has no reduced-size layout
+  yet. fy_regs, fy_mapq and fy_sched at 16 entries have not been laid out.
+  The gate-level run from X has not been done.
 - `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
   the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
   tREFIpb of 32 cycles at SP1, and channel 1 then owes more than eight
