@@ -138,9 +138,9 @@ ideal latency. The tree is about twice as slow at WC as at BC, and one SDC
 serves both corners, so the estimate is the mean of the unit's insertion
 delay at the two corners, as `make pnr-<design>` reports it. Hold is
 repaired by the flow alone, within its own buffer budget, with a margin of
-25 ps for the difference between estimated and extracted parasitics. A unit past 40,000 cells after synthesis is
-laid out at reduced sizes through its parameters, with the 256-bit datapath
-and every clock kept.
+25 ps for the difference between estimated and extracted parasitics. A unit
+past 40,000 cells after synthesis is laid out at reduced sizes through its
+parameters, with the 256-bit datapath and every clock kept.
 
 | Design | Cells after synthesis | Sizes | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time | Result | Make target |
 |---|---|---|---|---|---|---|---|---|
@@ -174,21 +174,24 @@ yet built, with its reason.
 - `make pnr`: only fy_refresh passes so far. fy_fsw and fy_rdret route
   clean with setup to spare but miss hold at the fast corner by 10.4 and
   15.7 ps, on registers that drive output ports. Their first attempts used
-  the slow-corner insertion delay as the estimate, so at BC, where the tree
-  is about half as slow, each output needed about 85 ps of hold buffers,
+  an estimate of 150 ps, about their insertion delay at WC, so at BC, where
+  the tree is about twice as fast, each output needed about 90 ps of hold
+  buffers,
   and the extracted parasitics came out about 20 ps worse than the estimated
   ones the flow repaired on. The second attempts use the mean of both
   corners (110 and 115 ps) and a 25 ps margin.
 - `make pnr-fy_qos` stops in clock tree synthesis at the flow's buffer
   limit, with hold at -30.5 ps after 3,916 hold buffers on paths from the
   request inputs into the admission registers. Its 5,168 pins set the die
-  (8.5% utilization), so its clock tree has five buffer levels and its
-  insertion delay is well above the 130 ps estimate it ran with. Because one
-  latency serves both corners, a larger estimate moves the hold buffers from
-  its inputs at WC to its outputs at BC, so a pass may need a per-corner
-  latency, which the SDC cannot express.
+  (8.5% utilization), so its clock tree has five buffer levels. The
+  starting hold slack of -136 ps on those paths puts its insertion delay at
+  WC near 300 ps, against the 130 ps estimate it ran with (not measured,
+  because the run stopped before the tree was written). One latency serves
+  both corners, so a larger estimate moves hold buffers from its 4,493
+  inputs at WC to its 674 outputs at BC, and we expect a pass to need a latency
+  per corner, which an SDC cannot set.
 - fy_port has 56,782 cells after synthesis in its real-time configuration,
-  past 40,000, and the general port is larger. Its sizes (the crossing FIFO
+  past 40,000. The general port was not synthesized. Its sizes (the crossing FIFO
   depths of the port package, MAX_READS and ROB_BANK_SLOTS) are package
   constants rather than module parameters, so it has no reduced-size layout
   yet. fy_regs, fy_mapq and fy_sched at 16 entries have not been laid out.
