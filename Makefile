@@ -170,7 +170,7 @@ SYN_DIR := $(BUILD)/syn
 SYN_CORES ?= 2
 UNIT ?=
 UNIT_PARAMS ?=
-PNR_DESIGNS ?= fy_refresh fy_fsw fy_rdret fy_port fy_port_rt fy_regs fy_qos fy_mapq fy_sched
+PNR_DESIGNS ?= fy_refresh fy_fsw fy_rdret fy_qos fy_regs fy_mapq fy_sched fy_port_rt fy_port
 
 # The real-time port of P3RT is port 2, read-only, with deadlines from ARUSER.
 PNR_TOP_fy_port_rt ?= fy_port
@@ -179,7 +179,8 @@ PNR_PARAMS_fy_qos ?= NUM_PORTS=4
 PNR_LATENCY_fy_refresh ?= 65
 PNR_LATENCY_fy_fsw ?= 110
 PNR_LATENCY_fy_rdret ?= 115
-# Past 40,000 cells at 48 entries, so laid out with a 16-entry queue.
+# fy_sched has 63,434 cells at 48 entries, so the two queue units are laid
+# out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16
 PNR_PARAMS_fy_sched ?= DEPTH=16
 
