@@ -129,8 +129,9 @@ foreach port [get_ports *] {
 # the same estimate as ideal latency, so the port budgets before and after
 # clock tree synthesis are alike. One latency serves both corners while the
 # tree is about twice as slow at WC as at BC, so the estimate is the mean of
-# the two. Inputs then carry the error in hold at WC and outputs at BC. A variant top keeps its ports on the real
-# clocks with no latency, because the system around it has a tree of its own.
+# the two. Inputs then carry the error in hold at WC and outputs at BC. A
+# variant top keeps its ports on the real clocks with no latency, because the
+# system around it has a tree of its own.
 set port_latency 0
 if {[info exists ::env(FY_CLOCK_LATENCY)] && $::env(FY_CLOCK_LATENCY) ne ""} {
   set port_latency $::env(FY_CLOCK_LATENCY)
