@@ -145,7 +145,7 @@ parameters, with the 256-bit datapath and every clock kept.
 | Design | Cells after synthesis | Sizes | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time | Result | Make target |
 |---|---|---|---|---|---|---|---|---|
 | fy_refresh | 409 | full | +946.7 / +1,117.7 | +44.3 / +22.5 | 0 | 6 min | pass | `make pnr-fy_refresh` |
-| fy_fsw | 3,959 | full | +1,264.1 / +1,686.2 | +62.3 / -10.4 | 0 | 71 min | fail (first attempt, 150 ps estimate) | `make pnr-fy_fsw` |
+| fy_fsw | 3,959 | full | +1,322.6 / +1,738.3 | +36.2 / +9.3 | 0 | 23 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,297.6 / +1,708.1 | +68.9 / -15.7 | 0 | 89 min | fail (first attempt, 150 ps estimate) | `make pnr-fy_rdret` |
 | fy_qos | 12,469 | full (`NUM_PORTS=4`) | not reached | -30.5 at clock tree synthesis | not reached | 25 min to the stop | fail (first attempt, 130 ps estimate) | `make pnr-fy_qos` |
 | fy_port, real-time port | 56,782 | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port_rt` |
@@ -155,9 +155,11 @@ parameters, with the 256-bit datapath and every clock kept.
 | fy_sched | 63,434 at 48 entries | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_sched` |
 
 The real-time port row is fy_port as P3RT instantiates it (`PORT_ID=2`,
-`READ_ONLY=1`, `USE_ARUSER=1`). The first attempts of fy_fsw and fy_rdret
-ran with a 150 ps estimate and a 10 ps hold margin, and the first attempt of
-fy_qos with a 130 ps estimate and a 25 ps margin.
+`READ_ONLY=1`, `USE_ARUSER=1`). The fy_rdret row is its first attempt,
+with a 150 ps estimate and a 10 ps hold margin, and the fy_qos row is its
+first attempt, with a 130 ps estimate. The first attempt of fy_fsw on the
+same terms missed hold at BC by 10.4 ps after 71 minutes, while the machine
+was heavily loaded.
 
 ## Known issues
 
@@ -171,15 +173,16 @@ yet built, with its reason.
   register the unit has +441.8 ps. In both variants the worst cclk path runs
   from a fy_refresh register into the same bank timers and meets timing with
   +306.1 ps (P3RT) and +344.6 ps (P4).
-- `make pnr`: only fy_refresh passes so far. fy_fsw and fy_rdret route
-  clean with setup to spare but miss hold at the fast corner by 10.4 and
-  15.7 ps, on registers that drive output ports. Their first attempts used
+- `make pnr`: fy_refresh and fy_fsw pass. The first attempts of fy_fsw and
+  fy_rdret routed clean with setup to spare but missed hold at the fast
+  corner by 10.4 and 15.7 ps, on registers that drive output ports. They used
   an estimate of 150 ps, about their insertion delay at WC, so at BC, where
   the tree is about twice as fast, each output needed about 90 ps of hold
   buffers,
   and the extracted parasitics came out about 20 ps worse than the estimated
-  ones the flow repaired on. The second attempts use the mean of both
-  corners (110 and 115 ps) and a 25 ps margin.
+  ones the flow repaired on. With the mean of both corners (110 ps) and a
+  25 ps margin fy_fsw passes with 188 hold buffers against 590 before. The
+  second attempt of fy_rdret (115 ps) has not finished.
 - `make pnr-fy_qos` stops in clock tree synthesis at the flow's buffer
   limit, with hold at -30.5 ps after 3,916 hold buffers on paths from the
   request inputs into the admission registers. Its 5,168 pins set the die
