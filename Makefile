@@ -176,9 +176,12 @@ PNR_DESIGNS ?= fy_refresh fy_fsw fy_rdret fy_qos fy_regs fy_mapq fy_sched fy_por
 PNR_TOP_fy_port_rt ?= fy_port
 PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
+# fy_regs has 46,169 cells with four ports, so it is laid out with two.
+PNR_PARAMS_fy_regs ?= NUM_PORTS=2
 PNR_LATENCY_fy_refresh ?= 65
 PNR_LATENCY_fy_fsw ?= 110
 PNR_LATENCY_fy_rdret ?= 115
+PNR_LATENCY_fy_qos ?= 230
 # fy_sched has 63,434 cells at 48 entries, so the two queue units are laid
 # out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16

@@ -146,20 +146,19 @@ parameters, with the 256-bit datapath and every clock kept.
 |---|---|---|---|---|---|---|---|---|
 | fy_refresh | 409 | full | +946.7 / +1,117.7 | +44.3 / +22.5 | 0 | 6 min | pass | `make pnr-fy_refresh` |
 | fy_fsw | 3,959 | full | +1,322.6 / +1,738.3 | +36.2 / +9.3 | 0 | 23 min | pass | `make pnr-fy_fsw` |
-| fy_rdret | 4,354 | full | +1,297.6 / +1,708.1 | +68.9 / -15.7 | 0 | 89 min | fail (first attempt, 150 ps estimate) | `make pnr-fy_rdret` |
+| fy_rdret | 4,354 | full | +1,322.7 / +1,739.1 | +71.5 / +3.5 | 0 | 36 min | pass | `make pnr-fy_rdret` |
 | fy_qos | 12,469 | full (`NUM_PORTS=4`) | not reached | -30.5 at clock tree synthesis | not reached | 25 min to the stop | fail (first attempt, 130 ps estimate) | `make pnr-fy_qos` |
 | fy_port, real-time port | 56,782 | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port_rt` |
 | fy_port | not run | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port` |
-| fy_regs | not run | full | not run | not run | not run | | not run | `make pnr-fy_regs` |
+| fy_regs | 31,205 (46,169 with four ports) | `NUM_PORTS=2` | running | running | running | | running | `make pnr-fy_regs` |
 | fy_mapq | not run | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_mapq` |
 | fy_sched | 63,434 at 48 entries | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_sched` |
 
 The real-time port row is fy_port as P3RT instantiates it (`PORT_ID=2`,
-`READ_ONLY=1`, `USE_ARUSER=1`). The fy_rdret row is its first attempt,
-with a 150 ps estimate and a 10 ps hold margin, and the fy_qos row is its
-first attempt, with a 130 ps estimate. The first attempt of fy_fsw on the
-same terms missed hold at BC by 10.4 ps after 71 minutes, while the machine
-was heavily loaded.
+`READ_ONLY=1`, `USE_ARUSER=1`). The fy_qos row is its first attempt, with
+a 130 ps estimate. The first attempts of fy_fsw and fy_rdret, with a 150 ps
+estimate and a 10 ps hold margin, missed hold at BC by 10.4 and 15.7 ps
+after 71 and 89 minutes, while the machine was heavily loaded.
 
 ## Known issues
 
@@ -173,16 +172,16 @@ yet built, with its reason.
   register the unit has +441.8 ps. In both variants the worst cclk path runs
   from a fy_refresh register into the same bank timers and meets timing with
   +306.1 ps (P3RT) and +344.6 ps (P4).
-- `make pnr`: fy_refresh and fy_fsw pass. The first attempts of fy_fsw and
+- `make pnr`: fy_refresh, fy_fsw and fy_rdret pass. The first attempts of fy_fsw and
   fy_rdret routed clean with setup to spare but missed hold at the fast
   corner by 10.4 and 15.7 ps, on registers that drive output ports. They used
   an estimate of 150 ps, about their insertion delay at WC, so at BC, where
   the tree is about twice as fast, each output needed about 90 ps of hold
   buffers,
   and the extracted parasitics came out about 20 ps worse than the estimated
-  ones the flow repaired on. With the mean of both corners (110 ps) and a
-  25 ps margin fy_fsw passes with 188 hold buffers against 590 before. The
-  second attempt of fy_rdret (115 ps) has not finished.
+  ones the flow repaired on. With the mean of both corners (110 and 115 ps)
+  and a 25 ps margin they pass, fy_fsw with 188 hold buffers at clock tree
+  synthesis against 590 before and fy_rdret with 29 against 106.
 - `make pnr-fy_qos` stops in clock tree synthesis at the flow's buffer
   limit, with hold at -30.5 ps after 3,916 hold buffers on paths from the
   request inputs into the admission registers. Its 5,168 pins set the die
@@ -192,12 +191,15 @@ yet built, with its reason.
   because the run stopped before the tree was written). One latency serves
   both corners, so a larger estimate moves hold buffers from its 4,493
   inputs at WC to its 674 outputs at BC, and we expect a pass to need a latency
-  per corner, which an SDC cannot set.
+  per corner, which an SDC cannot set. Its second attempt, with a 230 ps
+  estimate, had not finished when this was written.
 - fy_port has 56,782 cells after synthesis in its real-time configuration,
   past 40,000. The general port was not synthesized. Its sizes (the crossing FIFO
   depths of the port package, MAX_READS and ROB_BANK_SLOTS) are package
   constants rather than module parameters, so it has no reduced-size layout
-  yet. fy_regs, fy_mapq and fy_sched at 16 entries have not been laid out.
+  yet. fy_regs has 46,169 cells with four ports, so it is laid out with two
+  (31,205 cells), and that run had not finished when this was written.
+  fy_mapq and fy_sched at 16 entries have not been laid out.
   The gate-level run from X has not been done.
 - `make top-stress-refresh-credit` fails (listed in KNOWN_FAILS). Seed 1 of
   the stress test switches from SP2 to SP1 with tXSR of 62 cycles and
