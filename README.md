@@ -153,7 +153,7 @@ parameters, with the 256-bit datapath and every clock kept.
 | fy_qos | 12,469 | full (`NUM_PORTS=4`) | not reached | -30.5 at clock tree synthesis | not reached | 25 min to the stop | fail (first attempt, 130 ps estimate) | `make pnr-fy_qos` |
 | fy_port, real-time port | 56,782 | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port_rt` |
 | fy_port | not run | needs reduced sizes | not run | not run | not run | | not run | `make pnr-fy_port` |
-| fy_regs | 31,205 (46,169 with four ports) | `NUM_PORTS=2` | running | running | running | | running | `make pnr-fy_regs` |
+| fy_regs | 31,205 (46,169 with four ports) | `NUM_PORTS=2` | not finished | not finished | not finished | | not finished | `make pnr-fy_regs` |
 | fy_mapq | not run | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_mapq` |
 | fy_sched | 63,434 at 48 entries | `DEPTH=16` | not run | not run | not run | | not run | `make pnr-fy_sched` |
 
