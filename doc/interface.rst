@@ -825,7 +825,7 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - RO
      - [1:0] CUR_SP, [2] INIT_DONE, [3] SWITCH_BUSY, [4] SELF_REFRESH, [6:5]
        POWER_DOWN per channel, [7] WM_TIMEOUT, [8] ERR_AT_FLOOR, [9]
-       CMD_PENDING
+       CMD_PENDING, [10] SWITCH_REFUSED
    * - 0x008
      - CMD
      - WO
@@ -834,7 +834,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
    * - 0x00C
      - INT_STATUS
      - W1C
-     - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED
+     - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED, [4]
+       SWITCH_REFUSED
    * - 0x010
      - INT_ENABLE
      - RW
@@ -842,7 +843,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
    * - 0x014
      - WATERMARK
      - RW
-     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8)
+     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (8),
+       [31:24] DRAIN_CYCLES (64)
    * - 0x018
      - URGENCY
      - RW

@@ -258,6 +258,8 @@ package fy_pkg;
     logic refresh_en;
     logic [QUEUE_IDX_W-1:0] wr_high;  // write-drain watermarks
     logic [QUEUE_IDX_W-1:0] wr_low;
+    logic [QUEUE_IDX_W-1:0] drain_min;  // writes before urgent reads may end a drain
+    logic [7:0] drain_cycles;  // cycles before urgent reads end a drain
     logic [DEADLINE_W-1:0] urgent_thresh;  // 16-cycle units
     logic [15:0] queue_wait_bound;  // cycles a queued read may wait
     logic [7:0] idle_close;  // cycles before an idle row closes, zero never
@@ -309,6 +311,7 @@ package fy_pkg;
     logic [NUM_CHANNELS-1:0] power_down;
     logic                    wm_timeout;     // last switch ended its watermark wait on timeout
     logic                    err_at_floor;   // step-down wanted at SP2
+    logic                    switch_refused; // last switch refused, waits past the settle bound
     logic [15:0]             err_count_ch0;  // errors in the current window
     logic [15:0]             err_count_ch1;
     logic [31:0]             err_total_ch0;  // errors since controller reset
@@ -321,6 +324,7 @@ package fy_pkg;
     logic step_down;       // error threshold exceeded
     logic init_done;
     logic sw_cmd_refused;
+    logic switch_refused;  // switch or step-down refused at its table copy
   } ctrl_event_t;
 
   // ADDRESS DECODE

@@ -195,13 +195,16 @@ module fy_regs_file
           read_word[7]   = status_i.wm_timeout;
           read_word[8]   = status_i.err_at_floor;
           read_word[9]   = cmd_pending_i;
+          read_word[10]  = status_i.switch_refused;
         end
         W_CMD: read_word = '0;
         W_INT_STATUS: read_word[INT_BITS-1:0] = int_status_q;
         W_INT_ENABLE: read_word[INT_BITS-1:0] = int_enable_q;
         W_WATERMARK: begin
-          read_word[5:0]  = cfg_q.wr_high;
-          read_word[13:8] = cfg_q.wr_low;
+          read_word[5:0]   = cfg_q.wr_high;
+          read_word[13:8]  = cfg_q.wr_low;
+          read_word[21:16] = cfg_q.drain_min;
+          read_word[31:24] = cfg_q.drain_cycles;
         end
         W_URGENCY: begin
           read_word[7:0]   = cfg_q.urgent_thresh;
@@ -326,8 +329,10 @@ module fy_regs_file
         W_CMD:        cmd_write_o = pstrb_i[0] && (merged[1:0] != SW_NONE);
         W_INT_ENABLE: int_enable_d = merged[INT_BITS-1:0];
         W_WATERMARK: begin
-          cfg_d.wr_high = merged[5:0];
-          cfg_d.wr_low  = merged[13:8];
+          cfg_d.wr_high      = merged[5:0];
+          cfg_d.wr_low       = merged[13:8];
+          cfg_d.drain_min    = merged[21:16];
+          cfg_d.drain_cycles = merged[31:24];
         end
         W_URGENCY: begin
           cfg_d.urgent_thresh    = merged[7:0];
@@ -423,7 +428,8 @@ module fy_regs_file
       int_status_d = int_status_q & ~(pwdata_i[INT_BITS-1:0] & byte_mask[INT_BITS-1:0]);
     end
     // A CMD write refused on the bus counts as a refused command too.
-    int_status_d = int_status_d | {event_i.sw_cmd_refused || (write && cmd_refused),
+    int_status_d = int_status_d | {event_i.switch_refused,
+                                   event_i.sw_cmd_refused || (write && cmd_refused),
                                    event_i.init_done, event_i.step_down, event_i.switch_done};
   end
 

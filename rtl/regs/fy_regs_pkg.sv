@@ -50,7 +50,7 @@ package fy_regs_pkg;
   localparam int unsigned PORT_REGION_FIRST = 16;
 
   // INTERRUPT BITS
-  localparam int unsigned INT_BITS = 4;
+  localparam int unsigned INT_BITS = 5;
   localparam int unsigned INT_CMD_REFUSED = 3;
 
   // CTRL RESET
@@ -63,6 +63,8 @@ package fy_regs_pkg;
       refresh_en: 1'b1,
       wr_high: QUEUE_IDX_W'(32),
       wr_low: QUEUE_IDX_W'(8),
+      drain_min: QUEUE_IDX_W'(8),
+      drain_cycles: 8'd64,
       urgent_thresh: DEADLINE_W'(4),
       queue_wait_bound: 16'd1024,
       idle_close: 8'd0,
