@@ -723,6 +723,14 @@ the real-time port stays within budget. Let ``L`` be the larger of
 when its bucket is full at the start (no admission for ``QOS_BURST`` /
 ``QOS_RATE`` cycles) and, in every interval of ``n`` cycles, the beats of the
 reads it accepts number at most ``QOS_BURST - L + QOS_RATE * (n - 1)``.
+
+The latency budget of such a read is 117 cycles plus one per beat after the
+first, plus one write drain at ``WATERMARK.DRAIN_CYCLES`` and the two
+turnarounds around it, each of tRTW or tWTR plus two cycles for the change of
+direction. With the reset values at SP0 (``DRAIN_CYCLES`` 64, tRTW 4, tWTR 8)
+a 16-beat read has a budget of 212 cycles. A ``DRAIN_CYCLES`` above 152 can
+break the 300-cycle limit.
+
 A read admitted while the port is over budget has no latency bound beyond
 the starvation bound above.
 
@@ -731,8 +739,20 @@ and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
 left. Urgency passes to every older queued entry that the urgent entry must
 wait for (a write to the same address, for example), one level per cycle, so
 a write of a port over budget that blocks an urgent read is issued ahead of
-older writes. An urgent entry is served ahead of row hits and of the
-write-drain watermarks. A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
+older writes. An urgent entry is served ahead of row hits.
+
+Writes are drained when their count in the queue reaches
+``WATERMARK.WR_HIGH`` and one of them is free to issue, whether or not urgent
+reads wait. The drain ends when the count falls to ``WR_LOW`` or no write is
+free to issue. While an urgent read waits, it also ends once ``DRAIN_MIN``
+writes have been issued in the drain or the drain has lasted
+``DRAIN_CYCLES`` cycles, whichever comes first. Within a drain only writes
+take column commands, and a row is opened for an urgent read only in a bank
+that holds no write free to issue. After a drain that urgent reads ended, the
+channel serves reads until every read that was urgent at the turn has been
+issued, and only then can the next drain start.
+
+A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
 cycles turns the channel to writes until one write is issued or a row opened
 for an urgent read waits for its column command. A row opened for an urgent
 entry stays open until that entry's column command, unless a refresh at its

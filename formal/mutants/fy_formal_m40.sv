@@ -10,7 +10,9 @@ module fy_formal_m40
     input queue_entry_t [DEPTH-1:0]            entry_i,
     input logic         [DEPTH-1:0][DEPTH-1:0] older_i,
     input logic         [DEPTH-1:0]            owner_i,
-    input logic                                dir_write_i
+    input logic                                dir_write_i,
+    input logic                                drain_i,
+    input logic                                turn_i
 );
 
   // DESIGN AND MUTANT
@@ -41,6 +43,8 @@ module fy_formal_m40
       .older_i        (older_i),
       .owner_i        (owner_i),
       .dir_write_i    (dir_write_i),
+      .drain_i        (drain_i),
+      .turn_i         (turn_i),
       .cand_o         (design_cand),
       .first_o        (design_first),
       .second_o       (design_second),
@@ -61,6 +65,8 @@ module fy_formal_m40
       .older_i        (older_i),
       .owner_i        (owner_i),
       .dir_write_i    (dir_write_i),
+      .drain_i        (drain_i),
+      .turn_i         (turn_i),
       .cand_o         (mutant_cand),
       .first_o        (mutant_first),
       .second_o       (mutant_second),

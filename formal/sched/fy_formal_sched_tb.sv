@@ -261,6 +261,8 @@ module fy_formal_sched_tb;
     cfg                  = '0;
     cfg.wr_high          = QUEUE_IDX_W'($urandom_range(1, 3));
     cfg.wr_low           = QUEUE_IDX_W'($urandom_range(0, 1));
+    cfg.drain_min        = QUEUE_IDX_W'($urandom_range(1, 2));
+    cfg.drain_cycles     = 8'($urandom_range(4, 16));
     cfg.idle_close       = 8'($urandom_range(0, 20));
     cfg.queue_wait_bound = 16'($urandom_range(0, 1) * 64);
     port_cfg             = '0;

@@ -8,7 +8,7 @@ module fy_sched
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  timing_t                                   timing_i,
-    // Only the watermarks and the idle-close time are used here.
+    // Only the watermarks, the drain limits and the idle-close time are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctrl_cfg_t                                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -66,6 +66,8 @@ module fy_sched
   logic                                      hit_write;
   sched_dir_sum_t                            dir_sum;
   logic                                      dir_write;
+  logic                                      dir_drain;
+  logic                                      dir_turn;
   logic           [    DEPTH-1:0]            owner_q;
   logic           [NUM_BANKS-1:0]            owned_q;
 
@@ -78,6 +80,8 @@ module fy_sched
       .older_i        (older_i),
       .owner_i        (owner_q),
       .dir_write_i    (dir_write),
+      .drain_i        (dir_drain),
+      .turn_i         (dir_turn),
       .cand_o         (cand),
       .first_o        (first),
       .second_o       (second),
@@ -89,16 +93,33 @@ module fy_sched
   );
 
   // DIRECTION
+  logic [QUEUE_IDX_W-1:0] drain_min_q;
+  logic [            7:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_min_q    <= '0;
+      drain_cycles_q <= '0;
+    end else begin
+      drain_min_q    <= cfg_i.drain_min;
+      drain_cycles_q <= cfg_i.drain_cycles;
+    end
+  end
+
   fy_sched_dir u_dir (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wr_high_i    (cfg_i.wr_high),
-      .wr_low_i     (cfg_i.wr_low),
-      .wait_bound_i (cfg_i.queue_wait_bound),
-      .write_count_i(write_count_i),
-      .sum_i        (dir_sum),
-      .wr_issued_i  (wdb_rd_en_o),
-      .write_o      (dir_write)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wr_high_i     (cfg_i.wr_high),
+      .wr_low_i      (cfg_i.wr_low),
+      .drain_min_i   (drain_min_q),
+      .drain_cycles_i(drain_cycles_q),
+      .wait_bound_i  (cfg_i.queue_wait_bound),
+      .write_count_i (write_count_i),
+      .sum_i         (dir_sum),
+      .wr_issued_i   (wdb_rd_en_o),
+      .write_o       (dir_write),
+      .drain_o       (dir_drain),
+      .turn_o        (dir_turn)
   );
 
   // REFRESH REQUESTS

@@ -7,16 +7,21 @@ module fy_sched_dir
     input  logic                             rst_ni,
     input  logic           [QUEUE_IDX_W-1:0] wr_high_i,
     input  logic           [QUEUE_IDX_W-1:0] wr_low_i,
+    input  logic           [QUEUE_IDX_W-1:0] drain_min_i,
+    input  logic           [            7:0] drain_cycles_i,
     input  logic           [           15:0] wait_bound_i,
     input  logic           [  QUEUE_IDX_W:0] write_count_i,
     input  sched_dir_sum_t                   sum_i,
     input  logic                             wr_issued_i,
-    output logic                             write_o
+    output logic                             write_o,
+    output logic                             drain_o,
+    output logic                             turn_o
 );
 
   `include "fy_assert.svh"
 
   logic        write_q;
+  logic        write_d;
   logic        forced_q;
   logic [15:0] wait_q;
   logic        overdue;
@@ -54,15 +59,71 @@ module fy_sched_dir
     end
   end
 
+  // DRAIN
+  // A drain starts at the high watermark whatever the reads need, and urgent
+  // reads can end it only once it has issued the minimum of writes or run
+  // the cycle limit. The low watermark ends it only below the high one, or a
+  // drain would restart every other cycle and never reach its limits. The reads that were urgent at such a turn are then served
+  // before the next drain, or a queue held at the high watermark would drain
+  // forever.
+  logic                   drain_q;
+  logic [QUEUE_IDX_W-1:0] drain_writes_q;
+  logic [            7:0] drain_age_q;
+  logic                   window_q;
+  logic                   window_new_q;
+  logic                   window;
+  logic                   drain_start;
+  logic                   drain_done;
+  logic                   drain_turn;
+  logic                   drain_stop;
+
+  // The turn reads reach the summary two cycles after the turn.
+  assign window      = window_q && (window_new_q || sum_i.turn_reads_left);
+  assign drain_start = !drain_q && !window && above_high && sum_i.write_eligible;
+  assign drain_done  = (drain_writes_q >= drain_min_i) || (drain_age_q >= drain_cycles_i);
+  assign drain_turn  = drain_q && sum_i.write_eligible && sum_i.urgent_read && drain_done;
+  assign drain_stop  = drain_q && (!sum_i.write_eligible || drain_turn || (at_low && !above_high));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q        <= 1'b0;
+      drain_writes_q <= '0;
+      drain_age_q    <= '0;
+      window_q       <= 1'b0;
+      window_new_q   <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        drain_q        <= 1'b1;
+        drain_writes_q <= '0;
+        drain_age_q    <= 8'd1;
+      end else if (drain_stop) begin
+        drain_q <= 1'b0;
+      end else if (drain_q) begin
+        if (wr_issued_i && (drain_writes_q != '1)) begin
+          drain_writes_q <= drain_writes_q + 1'b1;
+        end
+        if (drain_age_q != '1) begin
+          drain_age_q <= drain_age_q + 1'b1;
+        end
+      end
+
+      window_new_q <= drain_turn;
+      if (drain_turn) begin
+        window_q <= 1'b1;
+      end else if (!window) begin
+        window_q <= 1'b0;
+      end
+    end
+  end
+
   // PHASE CHANGES
   // Write phase is entered only with a write that can go, and is left at once
-  // when none can, so neither phase waits on the other forever. An urgent read
-  // outranks the watermarks in both phases, and the low watermark counts only
-  // below the high one, or the phases would alternate every cycle.
-  assign to_write = sum_i.write_eligible &&
+  // when none can, so neither phase waits on the other forever. Outside a
+  // drain an urgent read outranks the watermarks, and the low watermark counts
+  // only below the high one, or the phases would alternate every cycle.
+  assign to_write = sum_i.write_eligible && !window &&
       ((sum_i.urgent_write && !sum_i.urgent_read) ||
-       (!sum_i.urgent_read && (above_high || overdue || !sum_i.read_eligible ||
-                               sum_i.oldest_read_blocked)));
+       (!sum_i.urgent_read && (overdue || !sum_i.read_eligible || sum_i.oldest_read_blocked)));
 
   assign to_read = !sum_i.write_eligible ||
       (sum_i.read_eligible && !sum_i.urgent_write && !forced_q &&
@@ -70,24 +131,39 @@ module fy_sched_dir
 
   // OWNED ROWS
   // A row opened for an urgent entry stays open until that entry's column
-  // command goes, so the phase follows the oldest such entry ahead of every
-  // rule above, the forced write phase included. Each owner is served in its
-  // own phase, and an owner that takes over is older, so the turns end.
+  // command goes, so outside a drain the phase follows the oldest such entry
+  // ahead of every rule above, the forced write phase included. Each owner is
+  // served in its own phase, and an owner that takes over is older, so the
+  // turns end.
   assign owner_waits = sum_i.owner_read || sum_i.owner_write;
+
+  always_comb begin
+    if (drain_start) begin
+      write_d = 1'b1;
+    end else if (drain_q && !drain_stop) begin
+      write_d = 1'b1;
+    end else if (drain_q && (drain_turn || !sum_i.write_eligible)) begin
+      write_d = 1'b0;
+    end else if (owner_waits) begin
+      write_d = sum_i.owner_write;
+    end else if (write_q) begin
+      write_d = !to_read;
+    end else begin
+      write_d = to_write;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
-    end else if (owner_waits) begin
-      write_q <= sum_i.owner_write;
-    end else if (write_q) begin
-      write_q <= !to_read;
     end else begin
-      write_q <= to_write;
+      write_q <= write_d;
     end
   end
 
   assign write_o = write_q;
+  assign drain_o = drain_q;
+  assign turn_o  = drain_turn;
 
   // ASSERTIONS
   `FY_ASSERT(a_enter_write_with_write, !write_q && !sum_i.write_eligible |=> !write_q, clk_i,
@@ -96,6 +172,11 @@ module fy_sched_dir
              rst_ni)
   `FY_ASSERT(a_one_owner_direction, !(sum_i.owner_read && sum_i.owner_write), clk_i, rst_ni)
   `FY_ASSERT(a_owner_write_eligible, sum_i.owner_write |-> sum_i.write_eligible, clk_i, rst_ni)
+  `FY_ASSERT(a_drain_writes, drain_q |-> write_q, clk_i, rst_ni)
+  `FY_ASSERT(a_drain_bounded,
+             drain_q && sum_i.urgent_read && (drain_age_q >= drain_cycles_i) |=> !drain_q, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_turn_reads, drain_turn |=> !write_q, clk_i, rst_ni)
   `FY_COVER(c_owner_turn, (write_q != sum_i.owner_write) && owner_waits, clk_i, rst_ni)
   `FY_COVER(c_write_phase, !write_q ##1 write_q, clk_i, rst_ni)
   `FY_COVER(c_read_phase, write_q ##1 !write_q, clk_i, rst_ni)
@@ -103,5 +184,8 @@ module fy_sched_dir
   // COVER POINTS
   `FY_COVER(c_write_end_no_eligible, write_q && !sum_i.write_eligible && !owner_waits, clk_i,
             rst_ni)
+  `FY_COVER(c_drain_turn_writes, drain_turn && (drain_writes_q >= drain_min_i), clk_i, rst_ni)
+  `FY_COVER(c_drain_turn_cycles, drain_turn && (drain_writes_q < drain_min_i), clk_i, rst_ni)
+  `FY_COVER(c_drain_from_owner, drain_start && sum_i.owner_read, clk_i, rst_ni)
 
 endmodule

@@ -36,6 +36,7 @@ package fy_sched_pkg;
     logic read_blocked;
     logic owner_read;  // oldest owner of an open row is a read
     logic owner_write;  // oldest owner of an open row is a write
+    logic turn_reads_left;  // a read urgent at the last drain turn waits
   } sched_dir_sum_t;
 
   // BANK STATE

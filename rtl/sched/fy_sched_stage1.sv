@@ -14,6 +14,8 @@ module fy_sched_stage1
     input  logic           [    DEPTH-1:0][DEPTH-1:0] older_i,
     input  logic           [    DEPTH-1:0]            owner_i,
     input  logic                                      dir_write_i,
+    input  logic                                      drain_i,
+    input  logic                                      turn_i,
     output sched_cand_t    [NUM_BANKS-1:0]            cand_o,
     output logic           [    DEPTH-1:0]            first_o,
     output logic           [    DEPTH-1:0]            second_o,
@@ -27,18 +29,34 @@ module fy_sched_stage1
   `include "fy_assert.svh"
 
   // PER-ENTRY CLASSIFICATION
-  logic [DEPTH-1:0][BANK_W-1:0] entry_bank;
-  logic [DEPTH-1:0]             valid;
-  logic [DEPTH-1:0]             write;
-  logic [DEPTH-1:0]             pending;
-  logic [DEPTH-1:0]             urgent;
-  logic [DEPTH-1:0]             hit;
-  logic [DEPTH-1:0]             hit_other;
-  logic [DEPTH-1:0]             miss;
-  logic [DEPTH-1:0]             miss_any;
-  logic [DEPTH-1:0]             current;
-  logic [DEPTH-1:0]             read_waiting;
-  logic [DEPTH-1:0]             owns_row;
+  logic [    DEPTH-1:0][BANK_W-1:0] entry_bank;
+  logic [    DEPTH-1:0]             valid;
+  logic [    DEPTH-1:0]             write;
+  logic [    DEPTH-1:0]             pending;
+  logic [    DEPTH-1:0]             urgent;
+  logic [    DEPTH-1:0]             urgent_entry;  // urgent, whether or not a drain holds it back
+  logic [    DEPTH-1:0]             drain_held;
+  logic [    DEPTH-1:0]             read_ready;
+  logic [    DEPTH-1:0]             write_ready;
+  logic [    DEPTH-1:0]             hit;
+  logic [    DEPTH-1:0]             hit_other;
+  logic [    DEPTH-1:0]             miss;
+  logic [    DEPTH-1:0]             miss_any;
+  logic [    DEPTH-1:0]             current;
+  logic [    DEPTH-1:0]             read_waiting;
+  logic [    DEPTH-1:0]             owns_row;
+  logic [NUM_BANKS-1:0]             write_bank_q;  // banks with an eligible write, one cycle old
+
+  // DRAIN
+  // In a drain an urgent read counts as a plain read in every bank that holds
+  // an eligible write, so it neither takes the column nor closes a write row.
+  // The bank flags come from the last cycle to keep them off the path to the
+  // class ORs, so a write that has just gone still holds its bank one cycle.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      drain_held[i] = drain_i && !entry_i[i].write && |(entry_i[i].bank_oh & write_bank_q);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -46,7 +64,8 @@ module fy_sched_stage1
       valid[i] = entry_i[i].valid;
       write[i] = entry_i[i].write;
       pending[i] = entry_i[i].valid && !entry_i[i].issued && entry_i[i].eligible;
-      urgent[i] = entry_i[i].valid && entry_i[i].urgent;
+      urgent_entry[i] = entry_i[i].valid && entry_i[i].urgent;
+      urgent[i] = urgent_entry[i] && !drain_held[i];
       current[i] = (entry_i[i].write == dir_write_i) || urgent[i];
       hit[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write == dir_write_i);
       hit_other[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write != dir_write_i);
@@ -54,6 +73,8 @@ module fy_sched_stage1
       miss_any[i] = pending[i] && !entry_i[i].row_hit;
       read_waiting[i] = entry_i[i].valid && !entry_i[i].write && !entry_i[i].issued;
       owns_row[i] = pending[i] && entry_i[i].row_hit && owner_i[i];
+      read_ready[i] = read_waiting[i] && entry_i[i].eligible;
+      write_ready[i] = entry_i[i].valid && entry_i[i].write && entry_i[i].eligible;
     end
   end
 
@@ -256,18 +277,17 @@ module fy_sched_stage1
   // DIRECTION SUMMARY
   sched_dir_sum_t dir_sum_d;
 
+  // Reads urgent at a drain's turn are marked, and the mark clears as each
+  // one issues.
+  logic [DEPTH-1:0] turn_reads_q;
+
   always_comb begin
-    logic [DEPTH-1:0] read_ready;
-    logic [DEPTH-1:0] write_ready;
-    for (int i = 0; i < DEPTH; i++) begin
-      read_ready[i]  = read_waiting[i] && entry_i[i].eligible;
-      write_ready[i] = entry_i[i].valid && entry_i[i].write && entry_i[i].eligible;
-    end
     dir_sum_d                     = '0;
     dir_sum_d.read_eligible       = |read_ready;
     dir_sum_d.write_eligible      = |write_ready;
-    dir_sum_d.urgent_read         = |(read_ready & urgent);
-    dir_sum_d.urgent_write        = |(write_ready & urgent);
+    dir_sum_d.urgent_read         = |(read_ready & urgent_entry);
+    dir_sum_d.urgent_write        = |(write_ready & urgent_entry);
+    dir_sum_d.turn_reads_left     = |(turn_reads_q & read_waiting);
     dir_sum_d.read_blocked        = |(read_waiting & ~read_ready);
     dir_sum_d.oldest_read_blocked = |(read_oldest & ~read_ready);
     dir_sum_d.owner_read          = |(owner_oldest & ~write);
@@ -285,6 +305,8 @@ module fy_sched_stage1
       miss_o          <= '0;
       hit_write_o     <= 1'b0;
       dir_sum_o       <= '0;
+      turn_reads_q    <= '0;
+      write_bank_q    <= '0;
     end else begin
       cand_o          <= cand_d;
       first_o         <= hit_first;
@@ -296,6 +318,14 @@ module fy_sched_stage1
       miss_o      <= miss_first;
       hit_write_o <= dir_write_i;
       dir_sum_o   <= dir_sum_d;
+      if (turn_i) begin
+        turn_reads_q <= read_ready & urgent_entry;
+      end else begin
+        turn_reads_q <= turn_reads_q & read_waiting;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        write_bank_q[b] <= |(pending & write & in_bank[b]);
+      end
     end
   end
 
@@ -324,5 +354,8 @@ module fy_sched_stage1
   `FY_ASSERT(a_one_oldest_hit, $onehot0(hit_oldest), clk_i, rst_ni)
   `FY_ASSERT(a_one_oldest_miss, $onehot0(miss_oldest), clk_i, rst_ni)
   `FY_ASSERT(a_one_oldest_owner, $onehot0(owner_oldest), clk_i, rst_ni)
+  `FY_ASSERT(a_turn_reads_are_reads, (turn_reads_q & valid & write) == '0, clk_i, rst_ni)
+  `FY_ASSERT(a_held_only_in_drain, !drain_i |-> (drain_held == '0), clk_i, rst_ni)
+  `FY_COVER(c_drain_held_read, (drain_held & urgent_entry & pending) != '0, clk_i, rst_ni)
 
 endmodule

@@ -38,7 +38,11 @@ lint-sched:
 # takes its first and second hit on consecutive cycles, allbank unless PREab
 # and REFab from both sources meet queued work, and reset_open unless
 # requests reach rows that were open at the reset. act_rcd and dir_c2 fail on
-# any missing round.
+# any missing round. drain_d1 fails unless each drain issues its minimum of
+# writes before urgent reads to the same banks go, and drain_d3 unless the
+# cycle limit ends a drain of row misses to one bank. The three drain tests
+# also fail when a WR is picked while a read urgent at the last turn still
+# waits.
 # The optional fourth argument tells runs of one test and seed apart.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2)$(4).log; \
@@ -67,3 +71,6 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; for s in $(UNIT_SCHED_ALLBANK_SEEDS); do $(call unit_sched_run,allbank,$$s,+cycles=20000); done
 	@set -e; for s in $(UNIT_SCHED_RESET_OPEN_SEEDS); do $(call unit_sched_run,reset_open,$$s,+cycles=20000); done
 	@set -e; $(call unit_sched_run,dir_c2,1,+cycles=2000)
+	@set -e; $(call unit_sched_run,drain_d1,1,+cycles=3000)
+	@set -e; $(call unit_sched_run,drain_d2,1,+cycles=6000)
+	@set -e; $(call unit_sched_run,drain_d3,1,+cycles=3000)

@@ -1289,6 +1289,256 @@ module tb_fy_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DRAINS UNDER URGENT READS
+  // The write run picked before the first RD of a round, the RDs of the
+  // reads urgent at the turn and the WR that follows them are watched at the
+  // pick. A read counts as urgent at the turn when it was urgent and free to
+  // issue three cycles before the last WR of the run, because the turn comes
+  // at or after that WR and urgency is never lost.
+  localparam int unsigned DRAIN_ROUNDS = 4;
+  localparam int unsigned DRAIN_BANKS[4] = '{2, 6, 10, 14};
+  localparam int unsigned DRAIN_TURN_LAG = 16;  // turn of the limit to the first RD, at most
+  localparam int unsigned DRAIN_WRITES = 16;
+  localparam int unsigned DRAIN_HISTORY = 4;
+
+  typedef struct {
+    int     idx;
+    longint stamp;
+  } queued_t;
+
+  bit          drain_active;  // a directed round is open
+  longint      drain_release;
+  longint      drain_first_rd;
+  bit          drain_after_rd;  // RDs picked since the last write run
+  int unsigned drain_wr_run;  // WRs picked since the last RD
+  int unsigned drain_wr_before_rd;
+  int unsigned drain_rounds_done;
+  int unsigned drain_turns;  // write runs ended by an RD
+  int unsigned drain_turn_checks;  // turn sets served before the next WR
+  queued_t     drain_turn_set                                            [            $];
+  queued_t     drain_history                                             [DRAIN_HISTORY] [$];
+
+  function automatic void drain_clear();
+    drain_active       = 1'b0;
+    drain_release      = NEVER;
+    drain_first_rd     = NEVER;
+    drain_after_rd     = 1'b0;
+    drain_wr_run       = 0;
+    drain_wr_before_rd = 0;
+    drain_rounds_done  = 0;
+    drain_turns        = 0;
+    drain_turn_checks  = 0;
+    drain_turn_set.delete();
+    for (int k = 0; k < DRAIN_HISTORY; k++) drain_history[k].delete();
+  endfunction
+
+  function automatic bit drain_test();
+    return test_name inside {"drain_d1", "drain_d2", "drain_d3"};
+  endfunction
+
+  // Called before the queue step, so the queue model holds the state that
+  // the pick of this cycle saw.
+  function automatic void drain_watch();
+    int i;
+    if (!drain_test()) return;
+
+    // Urgent reads free to issue, by cycle
+    for (int k = DRAIN_HISTORY - 1; k > 0; k--) drain_history[k] = drain_history[k-1];
+    drain_history[0].delete();
+    for (int k = 0; k < DEPTH; k++) begin
+      if (q_valid[k] && !q_write[k] && !q_issued[k] && q_deps[k] == 0 && q_urgent[k]) begin
+        drain_history[0].push_back('{idx: k, stamp: q_stamp[k]});
+      end
+    end
+
+    if (!col_valid) return;
+    i = int'(col_idx);
+    if (q_write[i]) begin
+      // Every read urgent at the last turn must have gone by now.
+      if (drain_after_rd) begin
+        foreach (drain_turn_set[k]) begin
+          int j;
+          j = drain_turn_set[k].idx;
+          if (q_valid[j] && q_stamp[j] == drain_turn_set[k].stamp && !q_issued[j]) begin
+            fail($sformatf("WR picked while entry %0d, urgent at the turn, still waits", j));
+          end
+        end
+        if (drain_turn_set.size() != 0) drain_turn_checks++;
+        drain_after_rd = 1'b0;
+      end
+      drain_wr_run++;
+      drain_turn_set = drain_history[DRAIN_HISTORY-1];
+    end else begin
+      if (drain_wr_run != 0) begin
+        drain_turns++;
+        drain_after_rd = 1'b1;
+      end
+      if (drain_active && drain_first_rd == NEVER) begin
+        drain_first_rd     = cycle;
+        drain_wr_before_rd = drain_wr_run;
+      end
+      drain_wr_run = 0;
+    end
+  endfunction
+
+  // Writes are queued under a hold on the queue until the high watermark,
+  // and the hold ends with them. Urgent reads follow.
+  task automatic drain_fill(input bit one_bank);
+    request_t request;
+    longint   start;
+    wait ((pending_requests.size() == 0 && served == admitted) || cycle > watchdog);
+    repeat (20) @(posedge clk);
+    hold_model = 1'b1;
+    for (int k = 0; k < DRAIN_WRITES; k++) begin
+      int b;
+      logic [ROW_W-1:0] row;
+      b = one_bank ? DRAIN_BANKS[0] : DRAIN_BANKS[k%4];
+      row = one_bank ? ROW_W'(16'h0400 + (k % 8)) : ROW_W'(16'h0100 + b);
+      request = '{write: 1'b1, port: 2, addr: bank_address(b, row, k), deadline: -1};
+      pending_requests.push_back(request);
+    end
+    start = cycle;
+    wait (int'(write_count) >= int'(cfg.wr_high) || cycle > start + watchdog);
+    hold_model = 1'b0;
+    drain_release = cycle;
+    drain_first_rd = NEVER;
+    drain_wr_run = 0;
+    drain_turn_set.delete();
+    drain_after_rd = 1'b0;
+    drain_active   = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      int b;
+      b = one_bank ? DRAIN_BANKS[k] + 1 : DRAIN_BANKS[k];
+      request = '{
+          write: 1'b0,
+          port: 0,
+          addr: bank_address(b, ROW_W'(16'h0200 + b), 40 + k),
+          deadline: 0
+      };
+      pending_requests.push_back(request);
+    end
+  endtask
+
+  // D1: writes and urgent reads share four banks on different rows. The
+  // drain must reach its minimum of writes, and the four reads must then go
+  // before the next WR.
+  task automatic drain_d1_rounds();
+    longint start;
+    wait (cycle >= 200);
+    for (int round = 0; round < DRAIN_ROUNDS; round++) begin
+      drain_fill(1'b0);
+      start = cycle;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      drain_active = 1'b0;
+      $display("D1 round %0d: %0d WRs before the first RD at %0d, hold released at %0d", round,
+               drain_wr_before_rd, drain_first_rd, drain_release);
+      if (drain_first_rd == NEVER) begin
+        fail($sformatf("D1 round %0d: no RD", round));
+      end else if (drain_wr_before_rd < int'(cfg.drain_min)) begin
+        fail($sformatf(
+             "D1 round %0d: drain ended after %0d WRs, minimum %0d",
+             round,
+             drain_wr_before_rd,
+             cfg.drain_min
+             ));
+      end else if (drain_wr_before_rd >= DRAIN_WRITES) begin
+        fail($sformatf("D1 round %0d: urgent reads waited for every write", round));
+      end else begin
+        drain_rounds_done++;
+      end
+    end
+  endtask
+
+  // D3: sixteen writes to eight rows of one bank, urgent reads to other
+  // banks. The minimum is out of reach, and the cycle limit must end the
+  // drain.
+  task automatic drain_d3_rounds();
+    longint start;
+    wait (cycle >= 200);
+    for (int round = 0; round < DRAIN_ROUNDS; round++) begin
+      drain_fill(1'b1);
+      start = cycle;
+      wait ((pending_requests.size() == 0 && served == admitted) || cycle > start + watchdog);
+      drain_active = 1'b0;
+      $display("D3 round %0d: %0d WRs before the first RD, %0d cycles from the hold release",
+               round, drain_wr_before_rd, drain_first_rd - drain_release);
+      if (drain_first_rd == NEVER) begin
+        fail($sformatf("D3 round %0d: no RD", round));
+      end else if (drain_wr_before_rd == 0) begin
+        fail($sformatf("D3 round %0d: reads went ahead of the drain", round));
+      end else if (drain_wr_before_rd >= int'(cfg.drain_min)) begin
+        fail($sformatf("D3 round %0d: the minimum ended the drain, not the cycle limit", round));
+      end else if (drain_first_rd - drain_release > longint'(cfg.drain_cycles) + DRAIN_TURN_LAG)
+          begin
+        fail($sformatf(
+             "D3 round %0d: first RD %0d cycles after the drain began, limit %0d",
+             round,
+             drain_first_rd - drain_release,
+             cfg.drain_cycles
+             ));
+      end else begin
+        drain_rounds_done++;
+      end
+    end
+  endtask
+
+  // D2: writes stay at the high watermark and urgent reads keep coming.
+  // Reads urgent at each turn must go before the next WR, checked at the
+  // pick, and both directions must keep moving.
+  bit drain_d2_on;
+
+  task automatic drain_d2_source();
+    request_t request;
+    int       writes_owed;
+    int       reads_owed;
+    while (drain_d2_on) begin
+      writes_owed = 0;
+      reads_owed  = 0;
+      foreach (pending_requests[k]) begin
+        if (pending_requests[k].write) writes_owed++;
+        else reads_owed++;
+      end
+      if (int'(write_count) + writes_owed < int'(cfg.wr_high) + 2) begin
+        request = '{
+            write: 1'b1,
+            port: 2,
+            addr:
+            bank_address
+            (
+                $urandom_range(0, 15), ROW_W'($urandom_range(0, 3)), $urandom_range(0, 63)
+            ),
+            deadline: -1
+        };
+        pending_requests.push_back(request);
+      end
+      if (reads_owed < 2) begin
+        request = '{
+            write: 1'b0,
+            port: 0,
+            addr:
+            bank_address
+            (
+                $urandom_range(0, 15), ROW_W'($urandom_range(4, 7)), $urandom_range(0, 63)
+            ),
+            deadline: 0
+        };
+        pending_requests.push_back(request);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic drain_d2_rounds();
+    wait (cycle >= 200);
+    drain_d2_on = 1'b1;
+    fork
+      drain_d2_source();
+    join_none
+    wait (cycle >= run_cycles - 100);
+    drain_d2_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // ROWS OPEN AT A CONTROLLER RESET
   bit reset_was_open[NUM_BANKS];
   logic [ROW_W-1:0] reset_row[NUM_BANKS];
@@ -1779,6 +2029,7 @@ module tb_fy_sched;
       same_cycle_watch();
       rcd_watch();
       c2_watch();
+      drain_watch();
       allbank_watch();
       reset_open_watch();
       refresh_step();
@@ -1825,6 +2076,8 @@ module tb_fy_sched;
     cfg                  = '0;
     cfg.wr_high          = 6'd32;
     cfg.wr_low           = 6'd8;
+    cfg.drain_min        = 6'd8;
+    cfg.drain_cycles     = 8'd64;
     cfg.urgent_thresh    = 8'd4;
     cfg.queue_wait_bound = 16'd1024;
     cfg.idle_close       = 8'd0;
@@ -1902,6 +2155,20 @@ module tb_fy_sched;
         directed = 1'b1;
         measure_from = 0;
       end
+      "drain_d1", "drain_d3": begin
+        directed = 1'b1;
+        measure_from = 0;
+        cfg.wr_high = 6'd16;
+        cfg.wr_low = 6'd2;
+        cfg.drain_min = (test_name == "drain_d1") ? 6'd8 : 6'd14;
+        cfg.drain_cycles = (test_name == "drain_d1") ? 8'd255 : 8'd64;
+      end
+      "drain_d2": begin
+        directed = 1'b1;
+        measure_from = 0;
+        cfg.wr_high = 6'd16;
+        cfg.wr_low = 6'd4;
+      end
       default: begin
         $fatal(1, "TEST FAILED: unknown test %s", test_name);
       end
@@ -1973,6 +2240,8 @@ module tb_fy_sched;
     c2_background = 1'b0;
     c2_read_col = -1;
     c2_rounds_done = 0;
+    drain_clear();
+    drain_d2_on = 1'b0;
     reset_old_rows = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       reset_was_open[b] = 1'b0;
@@ -2034,6 +2303,9 @@ module tb_fy_sched;
     if (test_name == "admit_pre") admit_pre_rounds();
     if (test_name == "act_rcd") act_rcd_rounds();
     if (test_name == "dir_c2") dir_c2_rounds();
+    if (test_name == "drain_d1") drain_d1_rounds();
+    if (test_name == "drain_d2") drain_d2_rounds();
+    if (test_name == "drain_d3") drain_d3_rounds();
 
     wait (cycle >= run_cycles);
 
@@ -2114,6 +2386,17 @@ module tb_fy_sched;
     if (test_name == "dir_c2") begin
       $display("read rounds passed %0d of %0d", c2_rounds_done, C2_ROUNDS);
       if (c2_rounds_done != C2_ROUNDS) fail("read rounds missing");
+    end
+    if (test_name inside {"drain_d1", "drain_d3"}) begin
+      $display("drain rounds passed %0d of %0d, turn sets served before the next WR %0d",
+               drain_rounds_done, DRAIN_ROUNDS, drain_turn_checks);
+      if (drain_rounds_done != DRAIN_ROUNDS) fail("drain rounds missing");
+      if (drain_turn_checks < DRAIN_ROUNDS) fail("a round ended without a turn set checked");
+    end
+    if (test_name == "drain_d2") begin
+      $display("write runs ended by an RD %0d, turn sets served before the next WR %0d",
+               drain_turns, drain_turn_checks);
+      if (drain_turn_checks < 20) fail("fewer than 20 turn sets checked");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
