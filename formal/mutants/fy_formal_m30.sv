@@ -27,6 +27,7 @@ module fy_formal_m30
     input logic                                      ref_pullin_i,
     input logic         [   BANK_W-1:0]              ref_bank_i,
     input logic                                      ref_all_i,
+    input logic                                      ref_allow_i,
     input logic                                      inj_valid_i,
     input phy_cmd_e                                  inj_cmd_i
 );
@@ -73,6 +74,7 @@ module fy_formal_m30
       .ref_pullin_i   (ref_pullin_i),
       .ref_bank_i     (ref_bank_i),
       .ref_all_i      (ref_all_i),
+      .ref_allow_i    (ref_allow_i),
       .ref_done_o     (design_out.ref_done),
       .refab_done_o   (design_out.refab_done),
       .inj_valid_i    (inj_valid_i),
@@ -113,6 +115,7 @@ module fy_formal_m30
       .ref_pullin_i   (ref_pullin_i),
       .ref_bank_i     (ref_bank_i),
       .ref_all_i      (ref_all_i),
+      .ref_allow_i    (ref_allow_i),
       .ref_done_o     (mutant_out.ref_done),
       .refab_done_o   (mutant_out.refab_done),
       .inj_valid_i    (inj_valid_i),

@@ -28,6 +28,7 @@ module fy_formal_sched_tb;
   logic         [     BANK_W-1:0]            ref_bank;
   logic                                      ref_all;
   logic                                      hold;
+  logic                                      ref_hold;
   logic                                      inj_valid;
   phy_cmd_t                                  inj_cmd;
   logic                                      col_valid;
@@ -54,6 +55,7 @@ module fy_formal_sched_tb;
       .ref_bank_i   (ref_bank),
       .ref_all_i    (ref_all),
       .hold_i       (hold),
+      .ref_hold_i   (ref_hold),
       .inj_valid_i  (inj_valid),
       .inj_cmd_i    (inj_cmd),
       .col_valid_o  (col_valid),
@@ -178,6 +180,7 @@ module fy_formal_sched_tb;
       end
       ref_all <= ($urandom_range(0, 999) < 3) || (ref_all && ($urandom_range(0, 99) < 95));
       hold    <= ($urandom_range(0, 999) < 4) || (hold && ($urandom_range(0, 99) < 97));
+      ref_hold <= ($urandom_range(0, 999) < 4) || (ref_hold && ($urandom_range(0, 99) < 97));
 
       // sequencer: PREAB, SRE, table change, SRX, and now and then MRW or power-down
       if (inj_valid) begin
@@ -276,6 +279,7 @@ module fy_formal_sched_tb;
     ref_bank    = '0;
     ref_all     = 1'b0;
     hold        = 1'b0;
+    ref_hold    = 1'b0;
     inj_valid   = 1'b0;
     inj_cmd     = '0;
     rst_n       = 1'b0;

@@ -332,6 +332,7 @@ module fy_lpddrc
         .ref_pullin_i  (ref_pullin),
         .ref_bank_i    (ref_bank),
         .ref_all_i     (ref_all),
+        .ref_hold_i    (ref_hold),
         .ref_done_o    (ref_done),
         .refab_done_o  (refab_done),
         .hold_i        (hold),

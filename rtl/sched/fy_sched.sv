@@ -32,6 +32,7 @@ module fy_sched
     input  logic                                      ref_pullin_i,
     input  logic         [     BANK_W-1:0]            ref_bank_i,
     input  logic                                      ref_all_i,
+    input  logic                                      ref_hold_i,
     output logic                                      ref_done_o,
     output logic                                      refab_done_o,
     // SEQUENCER
@@ -133,6 +134,8 @@ module fy_sched
   logic              ref_pullin_q;
   logic [BANK_W-1:0] ref_bank_q;
   logic              ref_all_q;
+  logic              ref_hold_q;
+  logic              ref_allow;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,14 +144,24 @@ module fy_sched
       ref_pullin_q  <= 1'b0;
       ref_bank_q    <= '0;
       ref_all_q     <= 1'b0;
+      ref_hold_q    <= 1'b0;
     end else begin
       ref_pending_q <= ref_pending_i;
       ref_urgent_q  <= ref_urgent_i;
       ref_pullin_q  <= ref_pullin_i;
       ref_bank_q    <= ref_bank_i;
       ref_all_q     <= ref_all_i;
+      ref_hold_q    <= ref_hold_i;
     end
   end
+
+  // In the refresh hold fy_refresh asks only at the postpone limit, but a
+  // request registered in the cycle before the hold was raised under the
+  // rules outside it. No refresh is served in that first cycle of the hold.
+  // In every later cycle of the hold the registered request was made under
+  // the hold, and a request at the limit one cycle ago is still at the limit
+  // unless it was served, which the refresh mask covers.
+  assign ref_allow = !ref_hold_i || ref_hold_q;
 
   // STAGE TWO
   sched_ready_t                       ready;
@@ -185,6 +198,7 @@ module fy_sched
       .ref_pullin_i   (ref_pullin_q),
       .ref_bank_i     (ref_bank_q),
       .ref_all_i      (ref_all_q),
+      .ref_allow_i    (ref_allow),
       .ref_done_o     (ref_done_o),
       .refab_done_o   (refab_done_o),
       .inj_valid_i    (inj_valid_i),
@@ -443,6 +457,9 @@ module fy_sched
   `FY_ASSERT(a_col_entry_picked, col_valid_o |-> (col_entry == (DEPTH'(1) << col_idx_o)), clk_i,
              rst_ni)
   `FY_ASSERT(a_ref_request_fresh, (ref_done_o || refab_done_o) |=> !ref_done_o, clk_i, rst_ni)
+  `FY_ASSERT(a_ref_hold_start,
+             ref_hold_i && !ref_hold_q |-> !ref_done_o && (!refab_done_o || inj_ready_o), clk_i,
+             rst_ni)
   `FY_ASSERT(a_own_only_act, row.own |-> row.valid && (row.cmd == CMD_ACT), clk_i, rst_ni)
   `FY_ASSERT(a_row_cmd_bank,
              row_cmd_o.valid && (row_cmd_o.cmd inside {CMD_ACT, CMD_PRE, CMD_REFPB}) |-> $onehot

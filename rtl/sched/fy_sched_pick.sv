@@ -32,6 +32,7 @@ module fy_sched_pick
     input  logic                                          ref_pullin_i,
     input  logic             [     BANK_W-1:0]            ref_bank_i,
     input  logic                                          ref_all_i,
+    input  logic                                          ref_allow_i,
     output logic                                          ref_done_o,
     output logic                                          refab_done_o,
     // SEQUENCER
@@ -121,7 +122,7 @@ module fy_sched_pick
   assign common_go    = active && ready_i.any_ok && ready_i.mrd_ok && !inj_valid_i;
   assign queue_col_go = common_go && !hold_i && !ref_all_i;
   assign queue_row_go = common_go && !hold_i && !ref_all_i;
-  assign ref_go       = common_go && !ref_mask_q;
+  assign ref_go       = common_go && !ref_mask_q && ref_allow_i;
 
   // BANK LOOKUPS
   // The cap compare runs for every port so the hit's port only selects a

@@ -42,7 +42,8 @@ lint-sched:
 # writes before urgent reads to the same banks go, and drain_d3 unless the
 # cycle limit ends a drain of row misses to one bank. The three drain tests
 # also fail when a WR is picked while a read urgent at the last turn still
-# waits.
+# waits. refhold fails on a REFpb or REFab in the refresh hold below the
+# postpone limit, and on any missing round.
 # The optional fourth argument tells runs of one test and seed apart.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2)$(4).log; \
@@ -74,3 +75,4 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; $(call unit_sched_run,drain_d1,1,+cycles=3000)
 	@set -e; $(call unit_sched_run,drain_d2,1,+cycles=6000)
 	@set -e; $(call unit_sched_run,drain_d3,1,+cycles=3000)
+	@set -e; $(call unit_sched_run,refhold,1,+cycles=20000)

@@ -36,6 +36,7 @@ module tb_fy_sched;
   logic                                      ref_pullin;
   logic         [     BANK_W-1:0]            ref_bank;
   logic                                      ref_all;
+  logic                                      ref_hold;
   logic                                      ref_done;
   logic                                      refab_done;
   logic                                      hold;
@@ -75,6 +76,7 @@ module tb_fy_sched;
       .ref_pullin_i  (ref_pullin),
       .ref_bank_i    (ref_bank),
       .ref_all_i     (ref_all),
+      .ref_hold_i    (ref_hold),
       .ref_done_o    (ref_done),
       .refab_done_o  (refab_done),
       .hold_i        (hold),
@@ -1539,6 +1541,70 @@ module tb_fy_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // REFRESH AT THE START OF A HOLD
+  // A refresh below the postpone limit is raised in the cycle before the
+  // refresh hold begins, as fy_refresh does when a switch settles. In the
+  // hold the model asks only at the limit, and no REFpb or REFab may issue
+  // below it. Each round starts with the queue empty, every bank closed and
+  // the pull-in credit spent, so nothing but the hold can delay the REFpb.
+  localparam int unsigned REFHOLD_ROUNDS = 24;
+  localparam int unsigned REFHOLD_LENGTH = 12;
+
+  bit          ref_hold_model;
+  int          refhold_state;  // 0 wait, 1 raised, 2 in the hold
+  int unsigned refhold_timer;
+  int unsigned refhold_rounds_done;
+  int unsigned refhold_ref_after;  // rounds whose request was served after the hold
+
+  function automatic void refhold_clear();
+    ref_hold_model      = 1'b0;
+    refhold_state       = 0;
+    refhold_timer       = 50;
+    refhold_rounds_done = 0;
+    refhold_ref_after   = 0;
+  endfunction
+
+  // Called before refresh_step, with the credit the request of this cycle
+  // was driven from.
+  function automatic void refhold_check();
+    if ((ref_done || refab_done) && ref_hold && ref_credit < REF_CREDIT_MAX) begin
+      fail($sformatf("refresh in the hold with credit %0d, below the limit", ref_credit));
+    end
+  endfunction
+
+  // Called after refresh_step and before drive.
+  function automatic void refhold_step();
+    if (test_name != "refhold" || refhold_rounds_done >= REFHOLD_ROUNDS) return;
+    unique case (refhold_state)
+      0: begin
+        if (refhold_timer != 0) begin
+          refhold_timer--;
+        end else if (ref_credit <= -int'(REF_CREDIT_MAX) && !(|bank_open_vector()) &&
+                     cycle - last_refpb_any > 40) begin
+          ref_credit    = $urandom_range(1, REF_CREDIT_MAX - 1);
+          refhold_state = 1;
+        end
+      end
+      1: begin
+        ref_hold_model = 1'b1;
+        refhold_timer  = REFHOLD_LENGTH;
+        refhold_state  = 2;
+      end
+      default: begin
+        if (refhold_timer != 0) begin
+          refhold_timer--;
+        end else begin
+          ref_hold_model = 1'b0;
+          if (ref_credit > 0) refhold_ref_after++;
+          refhold_rounds_done++;
+          refhold_timer = $urandom_range(40, 80);
+          refhold_state = 0;
+        end
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // ROWS OPEN AT A CONTROLLER RESET
   bit reset_was_open[NUM_BANKS];
   logic [ROW_W-1:0] reset_row[NUM_BANKS];
@@ -1859,9 +1925,10 @@ module tb_fy_sched;
       wdb_rd_data <= q_data[wdb_rd_idx];
       wdb_rd_strb <= q_strb[wdb_rd_idx];
     end
-    ref_pending <= ref_credit > 0;
+    ref_pending <= ref_hold_model ? (ref_credit >= 8) : (ref_credit > 0);
     ref_urgent <= ref_credit >= 8;
-    ref_pullin <= ref_credit > -8;
+    ref_pullin <= (!ref_hold_model || ref_credit >= 8) && ref_credit > -8;
+    ref_hold <= ref_hold_model;
     ref_bank <= BANK_W'(ref_next_bank);
     ref_all <= settle_all;
     hold <= hold_model;
@@ -2032,7 +2099,9 @@ module tb_fy_sched;
       drain_watch();
       allbank_watch();
       reset_open_watch();
+      refhold_check();
       refresh_step();
+      refhold_step();
       row_hit_rewrite();
       queue_step();
       admitted_last = admitted_now;
@@ -2163,6 +2232,10 @@ module tb_fy_sched;
         cfg.drain_min = (test_name == "drain_d1") ? 6'd8 : 6'd14;
         cfg.drain_cycles = (test_name == "drain_d1") ? 8'd255 : 8'd64;
       end
+      "refhold": begin
+        directed = 1'b1;
+        measure_from = 0;
+      end
       "drain_d2": begin
         directed = 1'b1;
         measure_from = 0;
@@ -2241,6 +2314,7 @@ module tb_fy_sched;
     c2_read_col = -1;
     c2_rounds_done = 0;
     drain_clear();
+    refhold_clear();
     drain_d2_on = 1'b0;
     reset_old_rows = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -2392,6 +2466,11 @@ module tb_fy_sched;
                drain_rounds_done, DRAIN_ROUNDS, drain_turn_checks);
       if (drain_rounds_done != DRAIN_ROUNDS) fail("drain rounds missing");
       if (drain_turn_checks < DRAIN_ROUNDS) fail("a round ended without a turn set checked");
+    end
+    if (test_name == "refhold") begin
+      $display("hold rounds %0d of %0d, request still owed as the hold ended %0d",
+               refhold_rounds_done, REFHOLD_ROUNDS, refhold_ref_after);
+      if (refhold_rounds_done != REFHOLD_ROUNDS) fail("hold rounds missing");
     end
     if (test_name == "drain_d2") begin
       $display("write runs ended by an RD %0d, turn sets served before the next WR %0d",
