@@ -716,6 +716,6 @@ function automatic fy_test fy_make_share_test(string name, fy_tb_env env);
       share.limits = '{16};
       return share;
     end
-    default: return fy_make_reset_edge_test(name, env);
+    default: return fy_make_drain_test(name, env);
   endcase
 endfunction
