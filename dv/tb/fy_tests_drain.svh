@@ -334,14 +334,18 @@ class fy_test_drain_frame extends fy_test_share_frame;
   // bound at WR_HIGH or above, and the longest time with a write queued and
   // no WR in the write areas. A write that has been free to issue for
   // URGENCY.QUEUE_WAIT cycles turns the channel to writes, so that time must
-  // stay within QUEUE_WAIT plus the row and column timing of the write.
+  // stay within QUEUE_WAIT plus the row and column timing of the write. The
+  // longest time with the lower bound at WR_HIGH and no WR is given too, for
+  // the report only, because the turn back to writes after a cut drain has
+  // no bound of its own.
   function void queued_writes(int ch, time from_t, time to_t, output int lower_peak,
                               output int upper_peak, output real at_high,
-                              output real longest_wait);
+                              output real longest_wait, output real longest_high_wait);
     longint events[$];
     longint key;
     time t;
     longint since;
+    longint high_since;
     longint high_from;
     time high_sum;
     int lower;
@@ -374,13 +378,19 @@ class fy_test_drain_frame extends fy_test_share_frame;
     high_sum = 0;
     high_from = -1;
     since = -1;
+    high_since = -1;
     longest_wait = 0;
+    longest_high_wait = 0;
     foreach (events[k]) begin
       key = events[k];
       t = time'(key >> 8);
       if (t >= to_t) break;
       if (since >= 0 && t >= from_t && cycles_of(t - time'(since)) > longest_wait) begin
         longest_wait = cycles_of(t - time'(since));
+      end
+      if (high_since >= 0 && t >= from_t && cycles_of(t - time'(high_since)) > longest_high_wait)
+      begin
+        longest_high_wait = cycles_of(t - time'(high_since));
       end
       is_wr = (key[7:6] == 2'b00);
       if (is_wr) begin
@@ -402,6 +412,8 @@ class fy_test_drain_frame extends fy_test_share_frame;
       end
       if (is_wr) since = (lower > 0) ? longint'(t) : -1;
       else if (lower > 0 && since < 0) since = longint'(t);
+      if (is_wr || lower < int'(WrHigh)) high_since = (lower >= int'(WrHigh)) ? longint'(t) : -1;
+      else if (high_since < 0) high_since = longint'(t);
     end
     if (high_from >= 0) high_sum += to_t - time'(high_from);
     if (since >= 0 && cycles_of(to_t - time'(since)) > longest_wait) begin
@@ -418,15 +430,18 @@ class fy_test_drain_frame extends fy_test_share_frame;
     int upper_peak;
     real at_high;
     real longest_wait;
+    real longest_high_wait;
     int unsigned runs;
     int unsigned longest;
     int unsigned total;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      queued_writes(ch, from_t, to_t, lower_peak, upper_peak, at_high, longest_wait);
+      queued_writes(ch, from_t, to_t, lower_peak, upper_peak, at_high, longest_wait,
+                    longest_high_wait);
       trace.write_runs(ch, from_t, to_t, runs, longest, total);
       figure(name, $sformatf(
-             "channel %0d: queued writes peak between %0d and %0d, lower bound at WR_HIGH %0d or above %0.3f of the time, longest wait for a WR with writes queued %0.0f cycles (limit %0d), %0d WRs in %0d runs between RDs, mean %0.1f, longest %0d",
-             ch, lower_peak, upper_peak, WrHigh, at_high, longest_wait, queue_wait + 64, total, runs,
+             "channel %0d: queued writes peak between %0d and %0d, lower bound at WR_HIGH %0d or above %0.3f of the time, longest wait for a WR with writes queued %0.0f cycles (limit %0d) and with the lower bound at WR_HIGH %0.0f cycles, %0d WRs in %0d runs between RDs, mean %0.1f, longest %0d",
+             ch, lower_peak, upper_peak, WrHigh, at_high, longest_wait, queue_wait + 64,
+             longest_high_wait, total, runs,
              runs == 0 ? 0.0 : real'(total) / real'(runs), longest));
       if (need_high && lower_peak < int'(WrHigh)) begin
         fy_tb_log::error(name, $sformatf(
@@ -723,6 +738,7 @@ class fy_test_drain_one_bank extends fy_test_drain_frame;
     int upper_peak;
     real at_high;
     real longest_wait;
+    real longest_high_wait;
     real cycles;
     real worst;
     real sum;
@@ -812,10 +828,11 @@ class fy_test_drain_one_bank extends fy_test_drain_frame;
     figure("drain-one-bank", $sformatf(
            "real-time read latency worst %0.1f, mean %0.1f cycles, limit %0.0f at the reset values, DRAIN_CYCLES %0d",
            worst, measured == 0 ? 0.0 : sum / real'(measured), LatencyLimit, DrainCycles));
-    queued_writes(0, from_time, to_time, lower_peak, upper_peak, at_high, longest_wait);
+    queued_writes(0, from_time, to_time, lower_peak, upper_peak, at_high, longest_wait,
+                  longest_high_wait);
     figure("drain-one-bank", $sformatf(
-           "channel 0: queued writes peak between %0d and %0d (target %0d), lower bound at WR_HIGH or above %0.3f of the time, longest wait for a WR with writes queued %0.0f cycles",
-           lower_peak, upper_peak, queue_target, at_high, longest_wait));
+           "channel 0: queued writes peak between %0d and %0d (target %0d), lower bound at WR_HIGH or above %0.3f of the time, longest wait for a WR with writes queued %0.0f cycles and with the lower bound at WR_HIGH %0.0f cycles",
+           lower_peak, upper_peak, queue_target, at_high, longest_wait, longest_high_wait));
     if (lower_peak < int'(WrHigh)) begin
       fy_tb_log::error("drain-one-bank", $sformatf(
                        "queued writes reached only %0d, below WR_HIGH %0d", lower_peak, WrHigh));
