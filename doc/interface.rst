@@ -724,7 +724,10 @@ when its bucket is full at the start (no admission for ``QOS_BURST`` /
 ``QOS_RATE`` cycles) and, in every interval of ``n`` cycles, the beats of the
 reads it accepts number at most ``QOS_BURST - L + QOS_RATE * (n - 1)``.
 A read admitted while the port is over budget has no latency bound beyond
-the starvation bound above.
+the starvation bound above. Budget is decided per 32-byte request, so a
+real-time read can be admitted partly within and partly over budget. Such a
+read, and every later read of its ID (which waits for it in the reorder
+buffer), is outside the 300-cycle limit.
 
 A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
@@ -740,6 +743,13 @@ postpone limit needs the bank. With
 ``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
 and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
 admission, zero meaning none.
+
+The arbiter hands the queue, with each admitted request, whether its port was
+within budget in the cycle of the grant. Only a request admitted within
+budget keeps its deadline. A request admitted over budget (rule 4, or rule 1
+while over budget) enters the queue without one, so a read is then bounded by
+``URGENCY.QUEUE_WAIT`` alone. Inheritance does not depend on the budget, and a
+write admitted over budget still takes urgency from a read that waits on it.
 
 Resets of one domain
 --------------------

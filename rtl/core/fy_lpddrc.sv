@@ -125,6 +125,7 @@ module fy_lpddrc
   logic         [NUM_CHANNELS-1:0]                   space_rt;
   logic         [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t     [NUM_CHANNELS-1:0]                   adm;
+  logic         [NUM_CHANNELS-1:0]                   adm_in_budget;
   logic         [NUM_CHANNELS-1:0]                   inj_valid;
   phy_cmd_t     [NUM_CHANNELS-1:0]                   inj_cmd;
   logic         [NUM_CHANNELS-1:0]                   inj_ready;
@@ -230,18 +231,19 @@ module fy_lpddrc
       .NUM_PORTS(NUM_PORTS),
       .RT_PORT  (RT_PORT)
   ) u_qos (
-      .clk_i      (cclk_i),
-      .rst_ni     (crst_n),
-      .cfg_i      (cfg),
-      .port_cfg_i (port_cfg_used),
-      .stop_i     (admit_stop),
-      .req_valid_i(req_valid),
-      .req_ready_o(req_ready),
-      .req_i      (req),
-      .space_gen_i(space_gen),
-      .space_rt_i (space_rt),
-      .adm_valid_o(adm_valid),
-      .adm_o      (adm)
+      .clk_i          (cclk_i),
+      .rst_ni         (crst_n),
+      .cfg_i          (cfg),
+      .port_cfg_i     (port_cfg_used),
+      .stop_i         (admit_stop),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req),
+      .space_gen_i    (space_gen),
+      .space_rt_i     (space_rt),
+      .adm_valid_o    (adm_valid),
+      .adm_o          (adm),
+      .adm_in_budget_o(adm_in_budget)
   );
 
   // CHANNELS
@@ -281,31 +283,32 @@ module fy_lpddrc
         .DEPTH  (DEPTH),
         .RT_PORT(RT_PORT)
     ) u_mapq (
-        .clk_i        (cclk_i),
-        .rst_ni       (crst_n),
-        .cfg_i        (cfg),
-        .adm_valid_i  (adm_valid[c]),
-        .adm_i        (adm[c]),
-        .space_gen_o  (space_gen[c]),
-        .space_rt_o   (space_rt[c]),
-        .entry_o      (entry),
-        .older_o      (older),
-        .write_count_o(write_count),
-        .read_count_o (read_count),
-        .empty_o      (q_empty[c]),
-        .col_valid_i  (col_valid),
-        .col_idx_i    (col_idx),
-        .done_valid_i (done_valid),
-        .done_idx_i   (done_idx),
-        .rearm_valid_i(rearm_valid),
-        .rearm_idx_i  (rearm_idx),
-        .wdb_rd_en_i  (wdb_rd_en),
-        .wdb_rd_idx_i (wdb_rd_idx),
-        .wdb_rd_data_o(wdb_rd_data),
-        .wdb_rd_strb_o(wdb_rd_strb),
-        .row_cmd_i    (row_cmd),
-        .bank_open_i  (bank_open),
-        .bank_row_i   (bank_row)
+        .clk_i          (cclk_i),
+        .rst_ni         (crst_n),
+        .cfg_i          (cfg),
+        .adm_valid_i    (adm_valid[c]),
+        .adm_i          (adm[c]),
+        .adm_in_budget_i(adm_in_budget[c]),
+        .space_gen_o    (space_gen[c]),
+        .space_rt_o     (space_rt[c]),
+        .entry_o        (entry),
+        .older_o        (older),
+        .write_count_o  (write_count),
+        .read_count_o   (read_count),
+        .empty_o        (q_empty[c]),
+        .col_valid_i    (col_valid),
+        .col_idx_i      (col_idx),
+        .done_valid_i   (done_valid),
+        .done_idx_i     (done_idx),
+        .rearm_valid_i  (rearm_valid),
+        .rearm_idx_i    (rearm_idx),
+        .wdb_rd_en_i    (wdb_rd_en),
+        .wdb_rd_idx_i   (wdb_rd_idx),
+        .wdb_rd_data_o  (wdb_rd_data),
+        .wdb_rd_strb_o  (wdb_rd_strb),
+        .row_cmd_i      (row_cmd),
+        .bank_open_i    (bank_open),
+        .bank_row_i     (bank_row)
     );
 
     fy_sched #(

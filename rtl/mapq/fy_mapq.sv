@@ -14,6 +14,7 @@ module fy_mapq
     // ADMISSION
     input  logic                                      adm_valid_i,
     input  mem_req_t                                  adm_i,
+    input  logic                                      adm_in_budget_i,
     output logic                                      space_gen_o,
     output logic                                      space_rt_o,
     // ENTRY STATE
@@ -203,6 +204,12 @@ module fy_mapq
   );
 
   // URGENCY
+  // Only an entry admitted within its port's budget keeps its deadline. The
+  // others are bounded by the queue wait alone and still inherit urgency.
+  logic [DEADLINE_W-1:0] adm_deadline;
+
+  assign adm_deadline = adm_in_budget_i ? adm_i.deadline : '0;
+
   fy_mapq_urgency #(
       .DEPTH(DEPTH)
   ) u_urgency (
@@ -215,7 +222,7 @@ module fy_mapq
       .alloc_valid_i  (adm_valid_i),
       .alloc_onehot_i (alloc_onehot),
       .adm_write_i    (adm_i.write),
-      .adm_deadline_i (adm_i.deadline),
+      .adm_deadline_i (adm_deadline),
       .dep_i          (dep),
       .urgent_o       (urgent)
   );

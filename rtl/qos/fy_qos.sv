@@ -19,7 +19,8 @@ module fy_qos
     input  logic      [NUM_CHANNELS-1:0]                   space_gen_i,
     input  logic      [NUM_CHANNELS-1:0]                   space_rt_i,
     output logic      [NUM_CHANNELS-1:0]                   adm_valid_o,
-    output mem_req_t  [NUM_CHANNELS-1:0]                   adm_o
+    output mem_req_t  [NUM_CHANNELS-1:0]                   adm_o,
+    output logic      [NUM_CHANNELS-1:0]                   adm_in_budget_o
 );
 
   `include "fy_assert.svh"
@@ -117,7 +118,8 @@ module fy_qos
         .space_gen_i    (space_gen_i[c]),
         .space_rt_i     (space_rt_i[c]),
         .adm_valid_o    (adm_valid_o[c]),
-        .adm_o          (adm_o[c])
+        .adm_o          (adm_o[c]),
+        .adm_in_budget_o(adm_in_budget_o[c])
     );
   end
 

@@ -22,7 +22,8 @@ module fy_qos_arb
     input  logic                            space_rt_i,
     // ADMITTED REQUEST
     output logic                            adm_valid_o,
-    output mem_req_t                        adm_o
+    output mem_req_t                        adm_o,
+    output logic                            adm_in_budget_o   // port within budget at the grant
 );
 
   `include "fy_assert.svh"
@@ -161,6 +162,7 @@ module fy_qos_arb
   // OUTPUT REGISTER
   mem_req_t                    selected;
   logic                        adm_valid_q;
+  logic                        adm_in_budget_q;
   logic                        adm_write_q;
   logic     [      PORT_W-1:0] adm_port_q;
   logic     [BURST_ADDR_W-1:0] adm_baddr_q;
@@ -178,20 +180,22 @@ module fy_qos_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adm_valid_q    <= 1'b0;
-      adm_write_q    <= 1'b0;
-      adm_port_q     <= '0;
-      adm_baddr_q    <= '0;
-      adm_slot_q     <= '0;
-      adm_deadline_q <= '0;
+      adm_valid_q     <= 1'b0;
+      adm_in_budget_q <= 1'b0;
+      adm_write_q     <= 1'b0;
+      adm_port_q      <= '0;
+      adm_baddr_q     <= '0;
+      adm_slot_q      <= '0;
+      adm_deadline_q  <= '0;
     end else begin
       adm_valid_q <= grant_o != '0;
       if (grant_o != '0) begin
-        adm_write_q    <= selected.write;
-        adm_port_q     <= selected.port;
-        adm_baddr_q    <= selected.baddr;
-        adm_slot_q     <= selected.slot;
-        adm_deadline_q <= selected.deadline;
+        adm_in_budget_q <= (grant_o & in_budget_i) != '0;
+        adm_write_q     <= selected.write;
+        adm_port_q      <= selected.port;
+        adm_baddr_q     <= selected.baddr;
+        adm_slot_q      <= selected.slot;
+        adm_deadline_q  <= selected.deadline;
       end
     end
   end
@@ -204,14 +208,15 @@ module fy_qos_arb
     end
   end
 
-  assign adm_valid_o    = adm_valid_q;
-  assign adm_o.write    = adm_write_q;
-  assign adm_o.port     = adm_port_q;
-  assign adm_o.baddr    = adm_baddr_q;
-  assign adm_o.slot     = adm_slot_q;
-  assign adm_o.deadline = adm_deadline_q;
-  assign adm_o.strb     = adm_strb_q;
-  assign adm_o.data     = adm_data_q;
+  assign adm_valid_o     = adm_valid_q;
+  assign adm_in_budget_o = adm_in_budget_q;
+  assign adm_o.write     = adm_write_q;
+  assign adm_o.port      = adm_port_q;
+  assign adm_o.baddr     = adm_baddr_q;
+  assign adm_o.slot      = adm_slot_q;
+  assign adm_o.deadline  = adm_deadline_q;
+  assign adm_o.strb      = adm_strb_q;
+  assign adm_o.data      = adm_data_q;
 
   // ASSERTIONS
   `FY_ASSERT(a_one_grant, $onehot0(grant_o), clk_i, rst_ni)
@@ -219,6 +224,10 @@ module fy_qos_arb
   `FY_ASSERT(a_no_idle_slot_lost, (want != '0) == (grant_o != '0), clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_grant_known, grant_o, clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_adm_valid_known, adm_valid_q, clk_i, rst_ni)
+  `FY_ASSERT(a_over_grant_no_budget, (grant_o & class_over) != '0 |=> !adm_in_budget_o, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_budget_grant_kept,
+             (grant_o & (class_urgent | class_reload)) != '0 |=> adm_in_budget_o, clk_i, rst_ni)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_assert
     `FY_ASSERT(a_waiting_request_stable,

@@ -30,6 +30,7 @@ module tb_fy_mapq;
   ctrl_cfg_t                              cfg;
   logic                                   adm_valid;
   mem_req_t                               adm;
+  logic                                   adm_in_budget;
   logic                                   space_gen;
   logic                                   space_rt;
   entries_t                               entry;
@@ -55,31 +56,32 @@ module tb_fy_mapq;
       .DEPTH  (DEPTH),
       .RT_PORT(RT_PORT)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .adm_valid_i  (adm_valid),
-      .adm_i        (adm),
-      .space_gen_o  (space_gen),
-      .space_rt_o   (space_rt),
-      .entry_o      (entry),
-      .older_o      (older),
-      .write_count_o(write_count),
-      .read_count_o (read_count),
-      .empty_o      (empty),
-      .col_valid_i  (col_valid),
-      .col_idx_i    (col_idx),
-      .done_valid_i (done_valid),
-      .done_idx_i   (done_idx),
-      .rearm_valid_i(rearm_valid),
-      .rearm_idx_i  (rearm_idx),
-      .wdb_rd_en_i  (wdb_rd_en),
-      .wdb_rd_idx_i (wdb_rd_idx),
-      .wdb_rd_data_o(wdb_rd_data),
-      .wdb_rd_strb_o(wdb_rd_strb),
-      .row_cmd_i    (row_cmd),
-      .bank_open_i  (bank_open),
-      .bank_row_i   (bank_row)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .adm_valid_i    (adm_valid),
+      .adm_i          (adm),
+      .adm_in_budget_i(adm_in_budget),
+      .space_gen_o    (space_gen),
+      .space_rt_o     (space_rt),
+      .entry_o        (entry),
+      .older_o        (older),
+      .write_count_o  (write_count),
+      .read_count_o   (read_count),
+      .empty_o        (empty),
+      .col_valid_i    (col_valid),
+      .col_idx_i      (col_idx),
+      .done_valid_i   (done_valid),
+      .done_idx_i     (done_idx),
+      .rearm_valid_i  (rearm_valid),
+      .rearm_idx_i    (rearm_idx),
+      .wdb_rd_en_i    (wdb_rd_en),
+      .wdb_rd_idx_i   (wdb_rd_idx),
+      .wdb_rd_data_o  (wdb_rd_data),
+      .wdb_rd_strb_o  (wdb_rd_strb),
+      .row_cmd_i      (row_cmd),
+      .bank_open_i    (bank_open),
+      .bank_row_i     (bank_row)
   );
 
   // The dependency matrix is compared bit for bit with the model.
@@ -102,6 +104,7 @@ module tb_fy_mapq;
   typedef struct packed {
     bit          adm;
     mem_req_t    req;
+    bit          in_budget;
     bit          col;
     int unsigned col_idx;
     bit          done;
@@ -165,6 +168,8 @@ module tb_fy_mapq;
     int unsigned                      quick_reuse;
     int unsigned                      inherited_cycles;
     int unsigned                      own_urgent_cycles;
+    int unsigned                      deadlines_kept;
+    int unsigned                      deadlines_dropped;
     int unsigned                      full_cycles;
     int unsigned                      reserve_cycles;
     int unsigned                      checks;
@@ -185,6 +190,8 @@ module tb_fy_mapq;
       quick_reuse = 0;
       inherited_cycles = 0;
       own_urgent_cycles = 0;
+      deadlines_kept = 0;
+      deadlines_dropped = 0;
       full_cycles = 0;
       reserve_cycles = 0;
       checks = 0;
@@ -406,6 +413,7 @@ module tb_fy_mapq;
       bit leave[DEPTH];
       bit next_urgent[DEPTH];
       dram_addr_t block;
+      int unsigned deadline;
       int n;
 
       // row hits, from last cycle's row command and the live table
@@ -444,9 +452,10 @@ module tb_fy_mapq;
         inherited_cycles += (urgent[i] && !own && inherited) ? 1 : 0;
       end
 
-      // admission
+      // admission, with the deadline kept only within budget
       n = -1;
       block = decode(in.req.baddr, cfg.hash_en);
+      deadline = in.in_budget ? 32'(in.req.deadline) : 0;
       if (in.adm) begin
         bit any_dep;
 
@@ -465,7 +474,9 @@ module tb_fy_mapq;
             masked_leaves += (same && leave[j]) ? 1 : 0;
           end
           dep_admissions += any_dep ? 1 : 0;
-          next_urgent[n] = (in.req.deadline != 0) && (in.req.deadline < cfg.urgent_thresh);
+          next_urgent[n] = (deadline != 0) && (deadline < 32'(cfg.urgent_thresh));
+          deadlines_kept += (deadline != 0) ? 1 : 0;
+          deadlines_dropped += ((in.req.deadline != 0) && !in.in_budget) ? 1 : 0;
         end
       end
 
@@ -517,7 +528,7 @@ module tb_fy_mapq;
         slot[n].block = block;
         slot[n].seq = next_seq++;
         slot[n].adm_cycle = c;
-        slot[n].deadline = 32'(in.req.deadline);
+        slot[n].deadline = deadline;
         slot[n].wait_bound = 32'(cfg.queue_wait_bound);
         slot[n].data = in.req.data;
         slot[n].strb = in.req.strb;
@@ -600,6 +611,8 @@ module tb_fy_mapq;
   int unsigned resets_done = 0;
   bit grant_pending = 1'b0;
   mem_req_t grant_req;
+  bit grant_in_budget = 1'b0;
+  int unsigned budget_percent = 70;  // grants made within the port's budget
   int unsigned row_cmd_percent = 10;
 
   // SCHEDULER ROW SIDE
@@ -764,6 +777,7 @@ module tb_fy_mapq;
   task automatic drive(input cycle_in_t in);
     adm_valid = in.adm;
     adm = in.req;
+    adm_in_budget = in.in_budget;
     col_valid = in.col;
     col_idx = QUEUE_IDX_W'(in.col_idx);
     wdb_rd_en = in.col && model.slot[in.col_idx].write;
@@ -817,6 +831,7 @@ module tb_fy_mapq;
     in = model.schedule(pick_chance, cycle, eligible_now());
     in.adm = grant_pending && admit_ok;
     in.req = grant_req;
+    in.in_budget = grant_in_budget;
     check_now();
     drive(in);
     #(SettleDelay);
@@ -833,6 +848,7 @@ module tb_fy_mapq;
       if ((req.port == PORT_W'(RT_PORT)) ? space_rt : space_gen) begin
         grant_pending = 1'b1;
         grant_req = req;
+        grant_in_budget = $urandom_range(99) < budget_percent;
       end
     end
     @(negedge clk);
@@ -870,6 +886,7 @@ module tb_fy_mapq;
     rst_n = 1'b1;
     grant_pending = 1'b1;
     grant_req = new_request();
+    grant_in_budget = $urandom_range(99) < budget_percent;
   endtask
 
   // DRAIN
@@ -1131,6 +1148,90 @@ module tb_fy_mapq;
     end
   endtask
 
+  // DIRECTED: DEADLINES AND BUDGET
+  // Two reads to separate blocks carry a deadline below the threshold. The
+  // one admitted within budget is urgent at once, and the one admitted over
+  // budget stays calm until its queue wait runs out. Then a write admitted
+  // over budget must still inherit urgency from a read that waits on it.
+  function automatic mem_req_t budget_request(input bit write, input int unsigned pool_idx,
+                                              input int unsigned deadline);
+    mem_req_t req;
+
+    req = directed_request(write, pool_idx);
+    req.deadline = DEADLINE_W'(deadline);
+    return req;
+  endfunction
+
+  task automatic budget_admit(input mem_req_t req, input bit in_budget);
+    cycle_in_t in;
+
+    in = '{default: '0};
+    in.adm = 1'b1;
+    in.req = req;
+    in.in_budget = in_budget;
+    step(in);
+  endtask
+
+  task automatic run_budget();
+    cycle_in_t   idle;
+    int unsigned kept_idx;
+    int unsigned dropped_idx;
+    int unsigned write_idx;
+    int unsigned read_idx;
+    int unsigned waited;
+
+    idle = '{default: '0};
+    for (int k = 1; k < 4; k++) begin
+      pool[k] = pool[0] ^ BURST_ADDR_W'(16 * k);
+    end
+
+    // same deadline, either side of the budget
+    kept_idx = 0;
+    budget_admit(budget_request(1'b0, 1, 2), 1'b1);
+    dropped_idx = 1;
+    budget_admit(budget_request(1'b0, 2, 2), 1'b0);
+    step(idle);
+    if (!entry[kept_idx].urgent || entry[dropped_idx].urgent) begin
+      error("a deadline was not kept within budget only");
+    end
+
+    // the over-budget read is bounded by the queue wait alone
+    repeat (int'(cfg.queue_wait_bound) - 4) step(idle);
+    if (entry[dropped_idx].urgent) begin
+      error("read admitted over budget turned urgent before its queue wait");
+    end
+    repeat (4) step(idle);
+    if (!entry[dropped_idx].urgent) begin
+      error("read admitted over budget did not turn urgent at its queue wait");
+    end
+
+    // inheritance from a read within budget to a write over budget
+    write_idx = 2;
+    budget_admit(budget_request(1'b1, 3, 8), 1'b0);
+    step(idle);
+    if (entry[write_idx].urgent) begin
+      error("write admitted over budget is urgent on its own");
+    end
+    read_idx = 3;
+    budget_admit(budget_request(1'b0, 3, 2), 1'b1);
+    if (!entry[read_idx].urgent || !dut_dep[read_idx][write_idx]) begin
+      error("urgent read does not wait on the write admitted over budget");
+    end
+    step(idle);
+    if (!entry[write_idx].urgent) begin
+      error("write admitted over budget did not inherit urgency");
+    end
+
+    waited = 0;
+    while (!model.drained() && (waited < ReuseLimit)) begin
+      step(model.schedule(100, cycle, eligible_now()));
+      waited++;
+    end
+    if (!model.drained()) begin
+      error("budget case did not drain");
+    end
+  endtask
+
   // MAIN
   initial begin
     cycle_in_t idle;
@@ -1178,6 +1279,10 @@ module tb_fy_mapq;
       "rowhit": begin
         row_cmd_percent = 40;
       end
+      "budget": begin
+        cfg.urgent_thresh = 3;
+        cfg.queue_wait_bound = 16'd100;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("test %s depth %0d rt_port %0d hash %0d thresh %0d wait %0d reserve %0d", test_name,
@@ -1194,6 +1299,9 @@ module tb_fy_mapq;
     end else if (test_name == "retry") begin
       model.err_percent = 0;
       run_retry();
+    end else if (test_name == "budget") begin
+      model.err_percent = 0;
+      run_budget();
     end else begin
       run_random();
     end
@@ -1207,6 +1315,8 @@ module tb_fy_mapq;
     $display("urgent cycles own %0d inherited %0d, full cycles %0d reserve cycles %0d resets %0d",
              model.own_urgent_cycles, model.inherited_cycles, model.full_cycles,
              model.reserve_cycles, resets_done);
+    $display("deadlines kept within budget %0d, dropped over budget %0d", model.deadlines_kept,
+             model.deadlines_dropped);
 
     // the run must have exercised what it is named for
     if ((model.admitted == 0) ||
@@ -1218,16 +1328,21 @@ module tb_fy_mapq;
             model.dropped
             ));
     end
-    if ((model.dep_admissions == 0) || ((test_name != "retry") && (model.masked_leaves == 0))) begin
+    if ((model.dep_admissions == 0) ||
+        (!(test_name inside {"retry", "budget"}) && (model.masked_leaves == 0))) begin
       error("no dependent admission or no leave in an admission cycle was seen");
     end
-    if ((test_name != "reuse") && (test_name != "retry") &&
+    if (!(test_name inside {"reuse", "retry", "budget"}) &&
         ((model.rearms == 0) || (model.quick_reuse == 0))) begin
       error("no re-arm or no entry reuse in the next cycle was seen");
     end
     if ((test_name == "urgency") && ((model.inherited_cycles == 0) ||
                                      (model.own_urgent_cycles == 0))) begin
       error("urgency test saw no inherited or no own urgency");
+    end
+    if ((test_name inside {"urgency", "budget"}) && ((model.deadlines_kept == 0) ||
+                                                     (model.deadlines_dropped == 0))) begin
+      error("no deadline was both kept within budget and dropped over budget");
     end
     if ((test_name == "full") && ((model.full_cycles == 0) ||
                                   (HasRt && (model.reserve_cycles == 0)))) begin

@@ -42,23 +42,25 @@ module tb_fy_qos;
   logic      [NUM_CHANNELS-1:0]                   space_rt;
   logic      [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t  [NUM_CHANNELS-1:0]                   adm;
+  logic      [NUM_CHANNELS-1:0]                   adm_in_budget;
 
   fy_qos #(
       .NUM_PORTS(NUM_PORTS),
       .RT_PORT  (RT_PORT)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cfg_i      (cfg),
-      .port_cfg_i (port_cfg),
-      .stop_i     (stop),
-      .req_valid_i(req_valid),
-      .req_ready_o(req_ready),
-      .req_i      (req),
-      .space_gen_i(space_gen),
-      .space_rt_i (space_rt),
-      .adm_valid_o(adm_valid),
-      .adm_o      (adm)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .port_cfg_i     (port_cfg),
+      .stop_i         (stop),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req),
+      .space_gen_i    (space_gen),
+      .space_rt_i     (space_rt),
+      .adm_valid_o    (adm_valid),
+      .adm_o          (adm),
+      .adm_in_budget_o(adm_in_budget)
   );
 
   // BUCKET LEVELS
@@ -127,6 +129,7 @@ module tb_fy_qos;
   int unsigned grantable_wait[NUM_PORTS][NUM_CHANNELS];  // cycles the request could have gone
   bit expect_valid[NUM_CHANNELS];
   mem_req_t expect_req[NUM_CHANNELS];
+  bit expect_in_budget[NUM_CHANNELS];
   int unsigned gap[NUM_PORTS][NUM_CHANNELS];
   bit taken[NUM_PORTS][NUM_CHANNELS];  // sampled before the edge
 
@@ -134,6 +137,8 @@ module tb_fy_qos;
   int unsigned grants[NUM_PORTS][NUM_CHANNELS];
   int unsigned class_count[4];
   int unsigned port_class_count[NUM_PORTS][4];
+  int unsigned budget_flag_count[2];  // admissions flagged over and within budget
+  int unsigned starved_over_count = 0;  // rule 1 grants while over budget
   int unsigned worst_wait = 0;
   int unsigned worst_bound = 0;
   int unsigned resets_done = 0;
@@ -210,6 +215,15 @@ module tb_fy_qos;
           error($sformatf("channel %0d lost the request granted last cycle", c));
         end else if (adm[c] != expect_req[c]) begin
           error($sformatf("channel %0d admitted %h, expected %h", c, adm[c], expect_req[c]));
+        end else if (adm_in_budget[c] !== expect_in_budget[c]) begin
+          error($sformatf(
+                "channel %0d flagged its admission %s budget, expected %s",
+                c,
+                adm_in_budget[c] ? "within" : "over",
+                expect_in_budget[c] ? "within" : "over"
+                ));
+        end else begin
+          budget_flag_count[expect_in_budget[c]]++;
         end
       end else if (adm_valid[c]) begin
         error($sformatf("channel %0d admitted a request nobody was granted", c));
@@ -255,6 +269,8 @@ module tb_fy_qos;
         if (granted == share_port && share_channel_mask[c]) share_grants++;
         if (share_channel_mask[c]) channel_grants++;
         expect_req[c] = req[granted][c];
+        expect_in_budget[c] = in_budget[granted];
+        if (grant_class == 0 && !in_budget[granted]) starved_over_count++;
         if (since_reset == 1) reset_grants++;
       end else if (top_class < 4) begin
         error($sformatf("channel %0d left a wanted slot idle", c));
@@ -584,6 +600,8 @@ module tb_fy_qos;
     $display(
         "longest wait %0d usable cycles, at most %0d past its bound; %0d resets, %0d stop cycles",
         worst_wait, worst_bound, resets_done, stop_cycles);
+    $display("admissions flagged within budget %0d, over budget %0d", budget_flag_count[1],
+             budget_flag_count[0]);
 
     case (test_name)
       "random": begin
@@ -591,6 +609,9 @@ module tb_fy_qos;
           if (class_count[k] == 0) error($sformatf("grant class %0d never seen", k));
         end
         if (resets_done == 0 || reset_grants == 0) error("no reset followed by traffic");
+        if (budget_flag_count[0] == 0 || budget_flag_count[1] == 0) begin
+          error("admissions were not flagged both within and over budget");
+        end
         if (stop_cycles == 0) error("stop never raised");
       end
       "reset": begin
@@ -620,6 +641,7 @@ module tb_fy_qos;
       end
       "starve_tight": begin
         if (worst_bound == 0) error("no request waited past its bound");
+        if (starved_over_count == 0) error("no starved port was granted over budget");
       end
       "starve": begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -633,6 +655,7 @@ module tb_fy_qos;
       "rt_over_budget": begin
         // Only the starvation bound admits the port. A grant needs 100 cycles
         // of waiting, and a few cycles without queue space may add to that.
+        if (starved_over_count == 0) error("no starved port was granted over budget");
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (grants[RtIndex][c] < cycles / (100 + StarveSlack + 10) ||
               grants[RtIndex][c] > cycles / 100 + 1) begin
