@@ -801,13 +801,17 @@ Registers are 32 bits wide. Reads of an address not listed return zero with
 read-only fields are ignored. A write to the timing or MRW table of a set point
 is refused with ``PSLVERR`` while that table is locked by a switch or
 initialization, or when it belongs to the active set point after
-``STATUS.INIT_DONE``. Two more writes are refused with ``PSLVERR`` and leave
-the register as it was:
+``STATUS.INIT_DONE``. Three more writes are refused with ``PSLVERR`` and leave
+every register as it was:
 
 - a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 16 greater than 7 times tREFIpb. A tREFIpb below 3 is therefore
   always refused.
+- a ``WATERMARK`` or ``PAGE`` write after which WR_LOW < WR_HIGH <= 48 -
+  RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW or DRAIN_CYCLES > 0 no longer
+  holds, with the fields taken after the byte strobes are applied (the
+  watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -854,7 +858,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - WATERMARK
      - RW
      - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (8),
-       [31:24] DRAIN_CYCLES (64)
+       [31:24] DRAIN_CYCLES (64). Refused with ``PSLVERR`` outside the
+       watermark rule
    * - 0x018
      - URGENCY
      - RW
@@ -862,7 +867,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0)
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
+       Refused with ``PSLVERR`` outside the watermark rule
    * - 0x020
      - REFCFG
      - RW

@@ -135,6 +135,10 @@ Errors and refused commands
    * - APB errors: unmapped address, table write while active or locked
      - regs lines and branches
      - ``unit-regs``, ``top-apb-errors``, ``top-p3rt-apb-errors``
+   * - APB errors: a ``WATERMARK`` or ``PAGE`` write outside the watermark
+       rule, with every byte-strobe case
+     - regs lines and branches
+     - ``unit-regs``
    * - Refused commands: CMD while a command is pending
      - regs lines and branches
      - ``top-apb-errors``, ``top-p3rt-apb-errors`` (``INT_STATUS.CMD_REFUSED``

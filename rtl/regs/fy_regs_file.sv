@@ -162,7 +162,46 @@ module fy_regs_file
       && (merged[4:0] >= 5'd7) && (merged[4:0] <= 5'd23);
   assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
       || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
-  assign range_refused = settle_refused || xsr_refused;
+
+  // WATERMARK RULES
+  // Checked on the values the write leaves, so a PAGE write whose RT_RESERVE
+  // no longer leaves room for WR_HIGH is refused too.
+  localparam int unsigned LevelW = QUEUE_IDX_W + 1;
+
+  logic [QUEUE_IDX_W-1:0] wr_high_new;
+  logic [QUEUE_IDX_W-1:0] wr_low_new;
+  logic [QUEUE_IDX_W-1:0] drain_min_new;
+  logic [            7:0] drain_cycles_new;
+  logic [QUEUE_IDX_W-1:0] rt_reserve_new;
+  logic                   watermark_word;
+  logic                   watermark_refused;
+
+  always_comb begin
+    wr_high_new      = cfg_q.wr_high;
+    wr_low_new       = cfg_q.wr_low;
+    drain_min_new    = cfg_q.drain_min;
+    drain_cycles_new = cfg_q.drain_cycles;
+    rt_reserve_new   = cfg_q.rt_reserve;
+    if (word == WORD_ADDR_W'(W_WATERMARK)) begin
+      wr_high_new      = merged[5:0];
+      wr_low_new       = merged[13:8];
+      drain_min_new    = merged[21:16];
+      drain_cycles_new = merged[31:24];
+    end
+    if (word == WORD_ADDR_W'(W_PAGE)) begin
+      rt_reserve_new = merged[13:8];
+    end
+  end
+
+  assign watermark_word = hit_ctrl && ((word == WORD_ADDR_W'(W_WATERMARK))
+      || (word == WORD_ADDR_W'(W_PAGE)));
+  assign watermark_refused = watermark_word && ((wr_low_new >= wr_high_new)
+      || ((LevelW'(wr_high_new) + LevelW'(rt_reserve_new)) > LevelW'(QUEUE_DEPTH))
+      || (drain_min_new == '0)
+      || ((LevelW'(drain_min_new) + LevelW'(wr_low_new)) > LevelW'(wr_high_new))
+      || (drain_cycles_new == '0));
+
+  assign range_refused = settle_refused || xsr_refused || watermark_refused;
 
   always_comb begin
     for (int unsigned b = 0; b < REG_W / 8; b++) begin
@@ -472,12 +511,32 @@ module fy_regs_file
   assign snapshot_clear_o = counter_clear_d;
 
   // ASSERTIONS
+  logic                      watermark_legal;
+  logic [4*QUEUE_IDX_W+15:0] watermark_fields;
+
+  assign watermark_fields = {
+    cfg_q.wr_high,
+    cfg_q.wr_low,
+    cfg_q.drain_min,
+    cfg_q.drain_cycles,
+    cfg_q.rt_reserve,
+    cfg_q.idle_close
+  };
+
+  assign watermark_legal = (cfg_q.wr_low < cfg_q.wr_high) && (cfg_q.drain_min != '0)
+      && ((LevelW'(cfg_q.wr_high) + LevelW'(cfg_q.rt_reserve)) <= LevelW'(QUEUE_DEPTH))
+      && ((LevelW'(cfg_q.drain_min) + LevelW'(cfg_q.wr_low)) <= LevelW'(cfg_q.wr_high))
+      && (cfg_q.drain_cycles != '0);
+
   `FY_ASSERT_KNOWN(a_pslverr_known, pslverr_o, pclk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_irq_known, irq_o, pclk_i, rst_ni)
   `FY_ASSERT(a_refused_write_ignored, write && pslverr_o |=> $stable(timing_q) && $stable(mrw_q),
              pclk_i, rst_ni)
   `FY_ASSERT(a_refused_settle_kept, write && settle_refused |=> $stable(cfg_q.ref_settle), pclk_i,
              rst_ni)
+  `FY_ASSERT(a_refused_watermark_kept, write && watermark_refused |=> $stable(watermark_fields),
+             pclk_i, rst_ni)
+  `FY_ASSERT(a_watermark_legal, watermark_legal, pclk_i, rst_ni)
   `FY_ASSERT(a_refused_cmd_flagged, write && cmd_refused |=> int_status_q[INT_CMD_REFUSED], pclk_i,
              rst_ni)
 

@@ -247,8 +247,8 @@ module tb_fy_regs;
     int unsigned b;
     case (addr)
       32'h000: return 32'h0000_033F;
-      32'h010: return 32'h0000_000F;
-      32'h014: return 32'h0000_3F3F;
+      32'h010: return 32'h0000_001F;
+      32'h014: return 32'hFF3F_3F3F;
       32'h018: return 32'hFFFF_00FF;
       32'h01C: return 32'h0000_3FFF;
       32'h020: return 32'h0000_001F;
@@ -287,7 +287,7 @@ module tb_fy_regs;
     int unsigned b;
     case (addr)
       32'h000: return 32'h0000_0010;
-      32'h014: return 32'h0000_0820;
+      32'h014: return 32'h4008_0820;
       32'h018: return 32'h0400_0004;
       32'h024: return 32'h0001_0000;
       32'h028: return 32'h0000_0010;
@@ -369,6 +369,8 @@ module tb_fy_regs;
     c.boot_sp = model[32'h000][9:8];
     c.wr_high = model[32'h014][5:0];
     c.wr_low = model[32'h014][13:8];
+    c.drain_min = model[32'h014][21:16];
+    c.drain_cycles = model[32'h014][31:24];
     c.urgent_thresh = model[32'h018][7:0];
     c.queue_wait_bound = model[32'h018][31:16];
     c.idle_close = model[32'h01C][7:0];
@@ -465,22 +467,40 @@ module tb_fy_regs;
     penable = 1'b0;
   endtask
 
-  // Range rules of the registers: SETTLE from -8 to +6, and tXSR + 16 at
-  // most seven times tREFIpb in each timing table after the write.
+  // Range rules of the registers: SETTLE from -8 to +6, tXSR + 16 at most
+  // seven times tREFIpb in each timing table after the write, and the
+  // watermark rules WR_LOW < WR_HIGH <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <=
+  // WR_HIGH - WR_LOW and DRAIN_CYCLES above zero.
   function automatic bit range_refused(input int unsigned addr, input logic [31:0] data,
                                        input logic [3:0] strb);
     logic [31:0] mask;
     logic [31:0] after;
+    logic [31:0] watermark;
     int          settle;
+    int          high;
+    int          low;
+    int          reserve;
+    int          drain_min;
+    int          drain_cycles;
     int unsigned sp;
     int unsigned xsr;
     int unsigned refi;
     mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     if (!model.exists(addr)) return 1'b0;
-    after = (model[addr] & ~mask) | (data & mask);
+    after = (model[addr] & ~mask) | (data & mask & rw_mask(addr));
     if (addr == 32'h020) begin
       settle = int'($signed(after[4:0]));
       return settle > 6 || settle < -8;
+    end
+    if (addr == 32'h014 || addr == 32'h01C) begin
+      watermark = (addr == 32'h014) ? after : model[32'h014];
+      high = int'(watermark[5:0]);
+      low = int'(watermark[13:8]);
+      drain_min = int'(watermark[21:16]);
+      drain_cycles = int'(watermark[31:24]);
+      reserve = (addr == 32'h01C) ? int'(after[13:8]) : int'(model[32'h01C][13:8]);
+      return low >= high || high > 48 - reserve || drain_min < 1 || drain_min > high - low ||
+          drain_cycles == 0;
     end
     for (sp = 0; sp < NUM_SP; sp++) begin
       if (addr == 32'h448 + 32'h80 * sp || addr == 32'h450 + 32'h80 * sp) begin
@@ -757,6 +777,81 @@ module tb_fy_regs;
     check(range_refusals >= 6, $sformatf("%0d range refusals seen", range_refusals));
   endtask
 
+  // Watermark rules at their edges. Each case states whether it must be
+  // refused, so the model's rule is checked against the intent as well as
+  // the design against the model. A refused write leaves the old word.
+  function automatic logic [31:0] watermark_word(input int unsigned high, input int unsigned low,
+                                                 input int unsigned drain_min,
+                                                 input int unsigned drain_cycles);
+    return {8'(drain_cycles), 2'b0, 6'(drain_min), 2'b0, 6'(low), 2'b0, 6'(high)};
+  endfunction
+
+  task automatic watermark_case(input int unsigned addr, input logic [31:0] data,
+                                input logic [3:0] strb, input bit refuse, input string what);
+    logic [31:0] old_word;
+    logic [31:0] mask;
+    logic [31:0] data_read;
+    bit          err;
+    old_word = model[addr];
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & rw_mask(addr);
+    check(range_refused(addr, data, strb) == refuse, $sformatf(
+          "model rule disagrees with the case: %s", what));
+    apb_write(addr, data, strb);
+    apb_read(addr, data_read, err);
+    check(data_read == (refuse ? old_word : (old_word & ~mask) | (data & mask)), $sformatf(
+          "%s: 0x%03x reads %08x after the write", what, addr, data_read));
+  endtask
+
+  task automatic test_watermark_rules();
+    logic [31:0] data;
+    bit          err;
+    int unsigned refusals;
+    apb_write(32'h00C, 32'h1F);
+    apb_write(32'h01C, 32'h0000_0005);
+    apb_write(32'h014, watermark_word(32, 8, 8, 64));
+    refusals = range_refusals;
+
+    // WATERMARK alone, RT_RESERVE zero
+    watermark_case(32'h014, watermark_word(20, 20, 1, 64), 4'hF, 1'b1, "WR_LOW equal to WR_HIGH");
+    watermark_case(32'h014, watermark_word(20, 21, 1, 64), 4'hF, 1'b1, "WR_LOW above WR_HIGH");
+    watermark_case(32'h014, watermark_word(20, 19, 1, 64), 4'hF, 1'b0, "WR_LOW one below WR_HIGH");
+    watermark_case(32'h014, watermark_word(49, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 49");
+    watermark_case(32'h014, watermark_word(63, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 63");
+    watermark_case(32'h014, watermark_word(48, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 48");
+    watermark_case(32'h014, watermark_word(32, 8, 0, 64), 4'hF, 1'b1, "DRAIN_MIN zero");
+    watermark_case(32'h014, watermark_word(32, 8, 25, 64), 4'hF, 1'b1, "DRAIN_MIN above the gap");
+    watermark_case(32'h014, watermark_word(32, 8, 24, 64), 4'hF, 1'b0, "DRAIN_MIN equal to the gap");
+    watermark_case(32'h014, watermark_word(32, 8, 1, 64), 4'hF, 1'b0, "DRAIN_MIN one");
+    watermark_case(32'h014, watermark_word(32, 8, 8, 0), 4'hF, 1'b1, "DRAIN_CYCLES zero");
+    watermark_case(32'h014, watermark_word(32, 8, 8, 1), 4'hF, 1'b0, "DRAIN_CYCLES one");
+    watermark_case(32'h014, watermark_word(32, 8, 8, 255), 4'hF, 1'b0, "DRAIN_CYCLES 255");
+
+    // byte strobes: only the written lanes count
+    watermark_case(32'h014, watermark_word(0, 0, 0, 0), 4'h8, 1'b1, "DRAIN_CYCLES lane zero");
+    watermark_case(32'h014, watermark_word(8, 0, 0, 0), 4'h1, 1'b1, "WR_HIGH lane at WR_LOW");
+    watermark_case(32'h014, watermark_word(30, 0, 0, 0), 4'h1, 1'b0, "WR_HIGH lane 30");
+    watermark_case(32'h014, watermark_word(0, 0, 23, 0), 4'h4, 1'b1, "DRAIN_MIN lane above gap");
+    watermark_case(32'h014, watermark_word(0, 0, 22, 0), 4'h4, 1'b0, "DRAIN_MIN lane at gap");
+    watermark_case(32'h014, watermark_word(0, 30, 0, 0), 4'h0, 1'b0, "no lane written");
+
+    // RT_RESERVE against WR_HIGH, through PAGE
+    watermark_case(32'h014, watermark_word(40, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 40");
+    watermark_case(32'h01C, 32'h0000_0807, 4'hF, 1'b0, "RT_RESERVE 8 with WR_HIGH 40");
+    watermark_case(32'h01C, 32'h0000_0907, 4'hF, 1'b1, "RT_RESERVE 9 with WR_HIGH 40");
+    watermark_case(32'h01C, 32'h0000_3F09, 4'h1, 1'b0, "IDLE_CLOSE lane beside a high reserve");
+    watermark_case(32'h01C, 32'h0000_3F00, 4'h2, 1'b1, "RT_RESERVE lane 63");
+    watermark_case(32'h014, watermark_word(41, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 41 with reserve 8");
+    watermark_case(32'h01C, 32'h0000_0000, 4'hF, 1'b0, "RT_RESERVE back to zero");
+
+    check(range_refusals - refusals == 13, $sformatf(
+          "%0d watermark refusals seen, expected 13", range_refusals - refusals));
+    apb_read(32'h00C, data, err);
+    check(!data[3], "CMD_REFUSED set by a refused watermark write");
+    wait_copied();
+    check_cclk_view();
+    apb_write(32'h014, 32'h4008_0820);
+  endtask
+
   task automatic test_tables();
     int unsigned addr;
     // Random contents first
@@ -801,10 +896,10 @@ module tb_fy_regs;
     logic [31:0] data;
     bit          err;
     apb_write(32'h010, 32'h0000_0005);
-    for (int unsigned b = 0; b < 4; b++) begin
+    for (int unsigned b = 0; b < fy_regs_pkg::INT_BITS; b++) begin
       @(posedge cclk);
       #1;
-      event_pulse = ctrl_event_t'(4'b1 << (3 - b));  // struct order is MSB first
+      event_pulse = ctrl_event_t'(5'b1 << (4 - b));  // struct order is MSB first
       @(posedge cclk);
       #1;
       event_pulse = '0;
@@ -814,7 +909,7 @@ module tb_fy_regs;
       check(irq == |(model[32'h00C] & model[32'h010]), "irq_o differs from enabled status");
     end
     // Two events in consecutive cycles both arrive
-    apb_write(32'h00C, 32'hF);
+    apb_write(32'h00C, 32'h1F);
     @(posedge cclk);
     #1;
     event_pulse = '{switch_done: 1'b1, default: 1'b0};
@@ -869,7 +964,7 @@ module tb_fy_regs;
       what = $sformatf("event round %0d", round);
       @(posedge cclk);
       #1;
-      event_pulse = ctrl_event_t'(4'b1 << (round % 4));
+      event_pulse = ctrl_event_t'(5'b1 << (round % fy_regs_pkg::INT_BITS));
       #1;
       check(status_busy, $sformatf("%s: status_busy_o low with an event", what));
       @(posedge cclk);
@@ -877,9 +972,9 @@ module tb_fy_regs;
       event_pulse = '0;
       wait_status_delivered(what);
       pclk_wait(4);
-      model[32'h00C][3-(round%4)] = 1'b1;
+      model[32'h00C][fy_regs_pkg::INT_BITS-1-(round%fy_regs_pkg::INT_BITS)] = 1'b1;
       apb_check(32'h00C);
-      apb_write(32'h00C, 32'hF);
+      apb_write(32'h00C, 32'h1F);
       apb_check(32'h00C);
       cclk_run = 1'b1;
     end
@@ -904,7 +999,7 @@ module tb_fy_regs;
     apb_write(32'h110, 32'h7);
     table_copy(1, 1'b0);
     apb_write(32'h008, 32'h0000_0001);
-    apb_write(32'h014, 32'h0000_1010);
+    apb_write(32'h014, 32'h4004_1020);
     cancels = cancel_count;
     #($urandom_range(9000, 1000));
     presetn = 1'b0;
@@ -991,7 +1086,7 @@ module tb_fy_regs;
   task automatic test_apb_reset_closes_admission();
     int unsigned waited;
     apb_write(32'h000, 32'h0000_0031);
-    apb_write(32'h014, 32'h0000_1010);
+    apb_write(32'h014, 32'h4004_1020);
     apb_write(32'h104, 32'h0000_0077);
     wait_copied();
     check_cclk_view();
@@ -1293,6 +1388,8 @@ module tb_fy_regs;
     test_command();
     $display("%0t: test_range_checks", $time);
     test_range_checks();
+    $display("%0t: test_watermark_rules", $time);
+    test_watermark_rules();
     $display("%0t: test_tables", $time);
     test_tables();
     $display("%0t: test_interrupts", $time);
