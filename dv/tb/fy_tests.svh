@@ -396,9 +396,9 @@ class fy_test_hazard extends fy_test;
     if (!$test$plusargs("pressure_only")) begin
       for (int delay = 0; delay < 24; delay++) reuse_pattern(delay);
 
-      env.reg_write(REG_WATERMARK, {18'h0, 6'd2, 2'b0, 6'd4});
+      env.reg_write(REG_WATERMARK, {8'd64, 2'b0, 6'd2, 2'b0, 6'd2, 2'b0, 6'd4});
       for (int background = 0; background < 8; background++) drain_pattern(background);
-      env.reg_write(REG_WATERMARK, {18'h0, 6'd8, 2'b0, 6'd32});
+      env.reg_write(REG_WATERMARK, {8'd64, 2'b0, 6'd8, 2'b0, 6'd8, 2'b0, 6'd32});
       for (int background = 28; background < 36; background++) drain_pattern(background);
     end
 
@@ -598,7 +598,7 @@ class fy_test_reset_apb extends fy_test_reset;
     background();
     for (int round = 0; round < 2; round++) begin
       random_delay(2000, 5000);
-      env.reg_write(REG_WATERMARK, 32'h0000_0A18);
+      env.reg_write(REG_WATERMARK, 32'h4008_0A18);
       env.reg_write(REG_PORT_BASE + 12'h004, 32'h0000_0030);
       fy_tb_log::info("reset-apb", "presetn low");
       env.apb_vif.presetn = 1'b0;
@@ -628,7 +628,7 @@ class fy_test_reset_apb extends fy_test_reset;
                          "CTRL after the reset is %08h, expected %08h", value, CTRL_RESET_VALUE));
       end
       env.reg_read(REG_WATERMARK, value);
-      if (value !== 32'h0000_0820) begin
+      if (value !== 32'h4008_0820) begin
         fy_tb_log::error("reset-apb", $sformatf("WATERMARK after the reset is %08h", value));
       end
       env.reg_read(REG_PORT_BASE + 12'h004, value);

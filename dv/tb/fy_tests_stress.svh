@@ -406,12 +406,16 @@ class fy_test_stress extends fy_test_feature;
   endtask
 
   // Scheduler, QoS and power registers. Watermarks keep WR_LOW below
-  // WR_HIGH and WR_HIGH within the queue.
+  // WR_HIGH, WR_HIGH within the queue less the largest real-time reserve
+  // drawn below, and the drain limits within their register rule.
   task random_global_registers();
     logic [31:0] value;
     int unsigned high;
-    high  = fy_urand_range(1, QUEUE_DEPTH);
-    value = {18'h0, 6'(fy_urand_range(0, high - 1)), 2'b0, 6'(high)};
+    int unsigned low;
+    high  = fy_urand_range(1, QUEUE_DEPTH - (env.read_only[2] ? 12 : 0));
+    low   = fy_urand_range(0, high - 1);
+    value = {8'(fy_urand_range(1, 255)), 2'b0, 6'(fy_urand_range(1, high - low)), 2'b0, 6'(low),
+             2'b0, 6'(high)};
     write_reg(REG_WATERMARK, value);
     value = {
       16'(($urandom % 4 == 0) ? 0 : fy_urand_range(8, 1024)), 8'h0, 8'(fy_urand_range(0, 12))
