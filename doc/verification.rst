@@ -51,6 +51,11 @@ Units
    * - QoS: starvation counter forces progress within its bound
      - qos lines and branches
      - ``unit-qos`` (``starve``, ``starve_tight``), ``top-lone-read``
+   * - QoS: only a request admitted within budget keeps its deadline, and a
+       write admitted over budget still inherits urgency
+     - qos and mapq lines and branches
+     - ``unit-qos`` (``random``, ``rt_over_budget``), ``unit-mapq``
+       (``budget``, ``urgency``), ``top-p3rt-rt-inherit``
    * - Map and queue: bank-group and bank XOR hash, 48-entry queue per channel
      - mapq lines and branches
      - ``unit-mapq`` (``full``, ``reuse``, ``random``), ``top-stress``
@@ -563,6 +568,12 @@ from one run of ``make mutant-equiv``.
      - smtbmc yices, depth 4
      - PASS
      - 64
+   * - ``mutants:m44``
+     - rate, burst and cost free
+     - unbounded, induction over one cycle
+     - smtbmc yices, depth 2
+     - PASS
+     - 3
 
 Other queue depths are not proved. We also ran the task by hand with the age
 assumption removed, and with a row that inverts the same-bank compare, and
@@ -577,3 +588,16 @@ that contract and asserts equal outputs and equal registers of the two
 copies, the mask only from the second cycle out of reset, so induction
 closes over one cycle. With the contract removed the task ends in FAIL on
 ``a_outputs_equal``. abc pdr had not finished on this miter after six minutes.
+
+Row m44 turns the floor compare of ``fy_qos_bucket`` from ``<`` into ``<=``.
+The two differ only when ``level_q`` equals ``floor_limit_q[k]``. The design
+then takes the sum branch, and ``level_q + step_q[k]`` is exactly the floor,
+while the budget compare fails because the floor lies below one token. Both
+copies therefore load the floor and clear ``in_budget_q``. The miter needs no
+contract beyond starting in reset. It asserts equal outputs and equal
+registers of the two copies, so induction closes over one cycle. The time
+above is from the ``make mutant-equiv`` run inside
+``make mutants MUTANT_UNITS=qos``. We also ran the task by hand on a copy
+with a row that inverts the compare (``>``). It does not pass: the induction
+step fails, the two-cycle base case is too short to reach a difference, and
+sby reports UNKNOWN.

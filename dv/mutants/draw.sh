@@ -2,6 +2,7 @@
 # Draws the mutant lines into dv/mutants/mutants.tsv.
 #   draw.sh               draw 15 control and 15 data lines into a new table
 #   draw.sh --add C D     draw C more control and D more data lines
+#   draw.sh --add C D U   the same, from the lines of unit U alone
 #   draw.sh --candidates  print the candidate pool and stop
 # The table is never rewritten. An added draw skips lines already in it and
 # continues the ids.
@@ -120,6 +121,10 @@ if [ "${1:-}" = "--add" ]; then
   count_control=${2:?--add needs a control and a data count}
   count_data=${3:?--add needs a control and a data count}
   [ -f "$TABLE" ] || { echo "draw.sh: no table to add to" >&2; exit 1; }
+  if [ -n "${4:-}" ]; then
+    [[ " $UNITS " == *" $4 "* ]] || { echo "draw.sh: no unit $4 in: $UNITS" >&2; exit 1; }
+    UNITS=$4
+  fi
 elif [ -f "$TABLE" ]; then
   echo "draw.sh: $TABLE exists; use --add to draw more rows" >&2
   exit 1

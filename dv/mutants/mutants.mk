@@ -14,7 +14,7 @@ mutants:
 # Each row listed in MUTANT_EQUIV has a proof in formal/mutants/mutants.sby
 # that its mutant and the design give the same outputs. Any status but PASS
 # fails the target.
-MUTANT_EQUIV := m30 m40
+MUTANT_EQUIV := m30 m40 m44
 
 .PHONY: mutant-equiv
 
