@@ -732,7 +732,10 @@ a 16-beat read has a budget of 212 cycles. A ``DRAIN_CYCLES`` above 152 can
 break the 300-cycle limit.
 
 A read admitted while the port is over budget has no latency bound beyond
-the starvation bound above.
+the starvation bound above. Budget is decided per 32-byte request, so a
+real-time read can be admitted partly within and partly over budget. Such a
+read, and every later read of its ID (which waits for it in the reorder
+buffer), is outside the 300-cycle limit.
 
 A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
 and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
@@ -760,6 +763,13 @@ postpone limit needs the bank. With
 ``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
 and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
 admission, zero meaning none.
+
+The arbiter hands the queue, with each admitted request, whether its port was
+within budget in the cycle of the grant. Only a request admitted within
+budget keeps its deadline. A request admitted over budget (rule 4, or rule 1
+while over budget) enters the queue without one, so a read is then bounded by
+``URGENCY.QUEUE_WAIT`` alone. Inheritance does not depend on the budget, and a
+write admitted over budget still takes urgency from a read that waits on it.
 
 Resets of one domain
 --------------------
@@ -811,13 +821,17 @@ Registers are 32 bits wide. Reads of an address not listed return zero with
 read-only fields are ignored. A write to the timing or MRW table of a set point
 is refused with ``PSLVERR`` while that table is locked by a switch or
 initialization, or when it belongs to the active set point after
-``STATUS.INIT_DONE``. Two more writes are refused with ``PSLVERR`` and leave
-the register as it was:
+``STATUS.INIT_DONE``. Three more writes are refused with ``PSLVERR`` and leave
+every register as it was:
 
 - a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 16 greater than 7 times tREFIpb. A tREFIpb below 3 is therefore
   always refused.
+- a ``WATERMARK`` or ``PAGE`` write after which WR_LOW < WR_HIGH <= 48 -
+  RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW or DRAIN_CYCLES > 0 no longer
+  holds, with the fields taken after the byte strobes are applied (the
+  watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -864,7 +878,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - WATERMARK
      - RW
      - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (8),
-       [31:24] DRAIN_CYCLES (64)
+       [31:24] DRAIN_CYCLES (64). Refused with ``PSLVERR`` outside the
+       watermark rule
    * - 0x018
      - URGENCY
      - RW
@@ -872,7 +887,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0)
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
+       Refused with ``PSLVERR`` outside the watermark rule
    * - 0x020
      - REFCFG
      - RW
