@@ -773,7 +773,9 @@ Resets of one domain
        beat or B response that the port took from the controller side in
        those two cycles is delivered as it was (``OKAY`` with its data) and
        held until the master accepts it, and every response the port
-       presents for the first time later is ``SLVERR``.
+       presents for the first time later is ``SLVERR``. A response that the
+       controller side hands to the port in the ``cclk_i`` edge where
+       ``cresetn_i`` falls can be torn, and is never delivered.
    * - ``presetn_i``
      - Registers return to their reset values, which closes admission. The
        block keeps refreshing with its active timing, so DRAM content

@@ -2,7 +2,8 @@
 module fy_async_fifo #(
     parameter int unsigned WIDTH = 1,
     parameter int unsigned DEPTH = 8,
-    parameter int unsigned SYNC_STAGES = 2,
+    parameter int unsigned SYNC_STAGES = 2,  // read pointer into wclk
+    parameter int unsigned READ_SYNC_STAGES = SYNC_STAGES,  // write pointer into rclk
     localparam int unsigned AddrWidth = $clog2(DEPTH),
     localparam int unsigned PtrWidth = AddrWidth + 1
 ) (
@@ -108,7 +109,7 @@ module fy_async_fifo #(
 
   fy_sync #(
       .WIDTH (PtrWidth),
-      .STAGES(SYNC_STAGES)
+      .STAGES(READ_SYNC_STAGES)
   ) u_wptr_sync (
       .clk_i (rclk_i),
       .rst_ni(rrst_ni),

@@ -20,9 +20,10 @@ module fy_sync #(
   // SYNCHRONIZER CHAIN
   logic [STAGES-1:0][WIDTH-1:0] stage_q;
   logic [STAGES-1:0][WIDTH-1:0] stage_d;
+  logic                         late;  // first stage keeps its old value
 
   always_comb begin
-    stage_d[0] = d_i;
+    stage_d[0] = late ? stage_q[0] : d_i;
     for (int unsigned i = 1; i < STAGES; i++) begin
       stage_d[i] = stage_q[i-1];
     end
@@ -37,6 +38,31 @@ module fy_sync #(
   end
 
   assign q_o = stage_q[STAGES-1];
+
+  // METASTABILITY MODEL
+  // With FY_SYNC_RANDOM_DELAY defined, a testbench can set random_delay in
+  // chosen instances so that a changed input resolves one cycle late at
+  // random, as a metastable first stage can, but never twice in a row. The
+  // whole word is held, so the output is always a value the input had.
+`ifdef FY_SYNC_RANDOM_DELAY
+  logic random_delay = 1'b0;
+  logic coin_q;
+  logic late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coin_q <= 1'b0;
+      late_q <= 1'b0;
+    end else begin
+      coin_q <= 1'($urandom);
+      late_q <= late;
+    end
+  end
+
+  assign late = random_delay && coin_q && !late_q && (d_i != stage_q[0]);
+`else
+  assign late = 1'b0;
+`endif
 
   // ASSERTIONS
   `FY_ASSERT_KNOWN(a_q_known, q_o, clk_i, rst_ni)

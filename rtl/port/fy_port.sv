@@ -212,8 +212,9 @@ module fy_port
   assign ar_fifo_pop   = ar_back_ready && c_open;
 
   fy_async_fifo #(
-      .WIDTH($bits(port_r_t)),
-      .DEPTH(DATA_FIFO_DEPTH)
+      .WIDTH           ($bits(port_r_t)),
+      .DEPTH           (DATA_FIFO_DEPTH),
+      .READ_SYNC_STAGES(RESPONSE_SYNC_STAGES)
   ) u_r_fifo (
       .wclk_i   (cclk_i),
       .wrst_ni  (c_rst_n),
@@ -396,8 +397,9 @@ module fy_port
     assign w_fifo_pop    = w_back_ready && c_open;
 
     fy_async_fifo #(
-        .WIDTH($bits(axi_b_t)),
-        .DEPTH(CMD_FIFO_DEPTH)
+        .WIDTH           ($bits(axi_b_t)),
+        .DEPTH           (CMD_FIFO_DEPTH),
+        .READ_SYNC_STAGES(RESPONSE_SYNC_STAGES)
     ) u_b_fifo (
         .wclk_i   (cclk_i),
         .wrst_ni  (c_rst_n),

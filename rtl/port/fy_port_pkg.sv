@@ -17,6 +17,14 @@ package fy_port_pkg;
   localparam int unsigned PAGE_OFFSET_W = 12;
 
   // RESET HANDSHAKE
+  localparam int unsigned LINK_SYNC_STAGES = 2;
+  // A response pushed in the edge where the controller reset asserts can be
+  // torn, so its pointer crosses with one stage more than the reset notice
+  // and the front has stopped taking responses before it can see the beat.
+  // That costs one aclk cycle of response latency, where stopping the front
+  // first would mean holding the back end out of the controller reset.
+  localparam int unsigned RESPONSE_SYNC_STAGES = LINK_SYNC_STAGES + 1;
+
   // Bit 1 is the request, bit 0 holds the crossing sides of its half in
   // reset. Every step changes one bit.
   typedef enum logic [1:0] {

@@ -73,7 +73,8 @@ module fy_port_reset
   logic        a_cause;
 
   fy_sync #(
-      .WIDTH(1)
+      .WIDTH (1),
+      .STAGES(LINK_SYNC_STAGES)
   ) u_a_port_sync (
       .clk_i (aclk_i),
       .rst_ni(a_both_rst_n),
@@ -82,7 +83,8 @@ module fy_port_reset
   );
 
   fy_sync #(
-      .WIDTH(1)
+      .WIDTH (1),
+      .STAGES(LINK_SYNC_STAGES)
   ) u_a_ctrl_sync (
       .clk_i (aclk_i),
       .rst_ni(a_both_rst_n),
@@ -92,6 +94,7 @@ module fy_port_reset
 
   fy_sync #(
       .WIDTH      (1),
+      .STAGES     (LINK_SYNC_STAGES),
       .RESET_VALUE(1'b1)
   ) u_a_peer_sync (
       .clk_i (aclk_i),
@@ -134,6 +137,7 @@ module fy_port_reset
 
   fy_sync #(
       .WIDTH      (1),
+      .STAGES     (LINK_SYNC_STAGES),
       .RESET_VALUE(1'b1)
   ) u_c_request_sync (
       .clk_i (cclk_i),
@@ -144,6 +148,7 @@ module fy_port_reset
 
   fy_sync #(
       .WIDTH      (1),
+      .STAGES     (LINK_SYNC_STAGES),
       .RESET_VALUE(1'b1)
   ) u_c_peer_sync (
       .clk_i (cclk_i),

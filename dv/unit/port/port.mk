@@ -3,7 +3,9 @@ UNIT_PORT_DIR := $(BUILD)/port
 # Seeds 1 to 4 draw a cclk near half the port clock, 5 to 7 a faster, a
 # slower and a nearly equal one.
 UNIT_PORT_SEEDS ?= 1 2 3 4 5 6 7
-UNIT_PORT_VARIANTS ?= rw ro
+# meta is rw with the controller reset notice and the R and B write pointers
+# resolving a changed input one cycle late at random.
+UNIT_PORT_VARIANTS ?= rw ro meta
 UNIT_PORT_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/common/fy_async_fifo.sv rtl/common/fy_ram_1r1w.sv rtl/port/fy_port_pkg.sv \
 	rtl/port/fy_port_fifo.sv rtl/port/fy_port_burst.sv rtl/port/fy_port_rd_split.sv \
@@ -11,6 +13,7 @@ UNIT_PORT_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_
 	rtl/port/fy_port.sv
 UNIT_PORT_DEFINES_rw :=
 UNIT_PORT_DEFINES_ro := +define+TB_READ_ONLY
+UNIT_PORT_DEFINES_meta := +define+FY_SYNC_RANDOM_DELAY +define+TB_METASTABILITY
 
 .PHONY: unit-port lint-port
 

@@ -15,7 +15,12 @@ module tb_fy_port;
   localparam int unsigned PortId = 1;
   localparam int unsigned AclkPeriod = 3126;
   localparam int unsigned StallCycles = 20000;  // aclk cycles without a handshake while work waits
-  localparam int unsigned DownCycles = 3;  // aclk cycles after which a down controller accepts nothing
+`ifdef TB_METASTABILITY
+  localparam int unsigned NoticeSlip = 1;  // the reset notice may resolve one aclk cycle late
+`else
+  localparam int unsigned NoticeSlip = 0;
+`endif
+  localparam int unsigned DownCycles = 3 + NoticeSlip;  // aclk cycles after which a down controller accepts nothing
   localparam int unsigned PhaseTransactions = 300;
   localparam int unsigned ResetRounds = 6;
   localparam int unsigned ResetPhases = 16;  // reset events spread over one cclk period
@@ -1009,6 +1014,93 @@ module tb_fy_port;
     end
   end
 
+  // RESPONSES AT A CONTROLLER RESET EDGE
+  // A beat pushed into the R or B crossing in the cclk edge where the
+  // controller reset asserts can be torn in silicon, so the front must never
+  // take it. A reset event 1 ps after the edge stands for one inside it. In
+  // the metastability build the reset notice and the two write pointers
+  // resolve a changed input one cycle late at random, so every order of
+  // notice and pointer occurs.
+  longint      r_push_time = -10;
+  longint      b_push_time = -10;
+  logic        r_push_next = 1'b0;
+  logic        b_push_next = 1'b0;
+  int          r_next_ptr = 0;
+  int          b_next_ptr = 0;
+  int          r_push_ptr = 0;
+  int          b_push_ptr = 0;
+  logic        r_suspect = 1'b0;
+  logic        b_suspect = 1'b0;
+  int          r_suspect_ptr = 0;
+  int          b_suspect_ptr = 0;
+  int unsigned n_edge_r_beats = 0;
+  int unsigned n_edge_b_beats = 0;
+
+`ifdef TB_METASTABILITY
+  initial begin
+    u_dut.u_reset.u_a_ctrl_sync.random_delay = 1'b1;
+    u_dut.u_r_fifo.u_wptr_sync.random_delay = 1'b1;
+    u_dut.g_write.u_b_fifo.u_wptr_sync.random_delay = 1'b1;
+  end
+`endif
+
+  logic r_push_now;
+  logic b_push_now;
+
+  assign r_push_now = u_dut.r_back_push && u_dut.r_fifo_ready && u_dut.b_rst_n;
+  assign b_push_now = u_dut.b_push && u_dut.b_space && u_dut.b_rst_n;
+
+  always @(negedge cclk) begin
+    r_push_next = r_push_now;
+    r_next_ptr  = int'(u_dut.u_r_fifo.w_ptr_gray_q);
+    b_push_next = b_push_now;
+`ifndef TB_READ_ONLY
+    b_next_ptr = int'(u_dut.g_write.u_b_fifo.w_ptr_gray_q);
+`endif
+  end
+
+  always @(posedge cclk) begin
+    if (r_push_next) begin
+      r_push_time = $time;
+      r_push_ptr  = r_next_ptr;
+    end
+    if (b_push_next) begin
+      b_push_time = $time;
+      b_push_ptr  = b_next_ptr;
+    end
+  end
+
+  always @(negedge crst_n) begin
+    if ($time - r_push_time <= 1) begin
+      r_suspect     = 1'b1;
+      r_suspect_ptr = r_push_ptr;
+      n_edge_r_beats++;
+    end
+    if ($time - b_push_time <= 1) begin
+      b_suspect     = 1'b1;
+      b_suspect_ptr = b_push_ptr;
+      n_edge_b_beats++;
+    end
+  end
+
+  // The crossings are reset by the handshake before they carry anything new.
+  always @(negedge u_dut.a_rst_n) begin
+    r_suspect = 1'b0;
+    b_suspect = 1'b0;
+  end
+
+  always @(negedge aclk) begin
+    if (r_suspect && u_dut.r_front_pop && int'(u_dut.u_r_fifo.r_ptr_gray_q) == r_suspect_ptr) begin
+      fail("R beat pushed in the edge of a controller reset taken by the front");
+    end
+`ifndef TB_READ_ONLY
+    if (b_suspect && u_dut.b_front_pop
+        && int'(u_dut.g_write.u_b_fifo.r_ptr_gray_q) == b_suspect_ptr) begin
+      fail("B response pushed in the edge of a controller reset taken by the front");
+    end
+`endif
+  end
+
   // SEQUENCE
   task automatic wait_aclk(input int unsigned cycles);
     repeat (cycles) @(posedge aclk);
@@ -1038,8 +1130,22 @@ module tb_fy_port;
 
   // Phase of a reset event: after an aclk edge, or at a given offset in ps
   // after a cclk edge. Offsets are odd, so the event never meets an edge.
+  // AtResponse places the event 1 ps after a cclk edge that pushes a
+  // response into a crossing, R or B as chosen by response_pick.
+  localparam int AtResponse = -2;
+  logic response_pick = 1'b0;  // B
+
   task automatic reset_point(input int phase);
-    if (phase < 0) begin
+    if (phase == AtResponse) begin
+      int unsigned guard;
+      guard = 0;
+      do begin
+        @(negedge cclk);
+        if (++guard > 100000) fail("no response push met by a reset event");
+      end while (!(response_pick ? b_push_now : r_push_now));
+      @(posedge cclk);
+      #1;
+    end else if (phase < 0) begin
       #1;
     end else begin
       @(posedge cclk);
@@ -1120,7 +1226,7 @@ module tb_fy_port;
   // half, and nothing queued before it may be admitted after it.
   task automatic ctrl_reset(input logic hold_stopped, input int phase = -1,
                             input logic short_pulse = 1'b0);
-    wait_aclk((phase < 0) ? $urandom_range(600, 50) : $urandom_range(120, 10));
+    wait_aclk((phase == -1) ? $urandom_range(600, 50) : $urandom_range(120, 10));
     reset_point(phase);
     ctrl_reset_begin();
     if (short_pulse) begin
@@ -1131,7 +1237,7 @@ module tb_fy_port;
       traffic(40);
       return;
     end
-    wait_aclk($urandom_range(30, 1));
+    wait_aclk($urandom_range(30, 1 + NoticeSlip));
     // Every accepted transaction must be answered while the controller is
     // still in reset, here also with cclk stopped.
     if (hold_stopped) begin
@@ -1500,6 +1606,18 @@ module tb_fy_port;
       wait_idle();
     end
 
+    // CONTROLLER RESETS AT A RESPONSE PUSH
+    r_ready_percent = 100;
+    b_ready_percent = 100;
+    for (int i = 0; i < 2 * ResetPhases; i++) begin
+      response_pick = !ReadOnly && (i % 2 == 1);
+      traffic(PhaseTransactions / 4);
+      ctrl_reset(1'b0, AtResponse);
+      wait_idle();
+    end
+    r_ready_percent = 95;
+    b_ready_percent = 95;
+
     // OVERLAPPING RESETS
     for (int i = 0; i < 6; i++) begin
       traffic(PhaseTransactions / 4);
@@ -1534,6 +1652,8 @@ module tb_fy_port;
              n_nested_resets, n_stopped_resets, n_short_resets);
     $display("admitted after a port reset: reads %0d, writes %0d, waiting offers %0d",
              n_late_reads, n_late_writes, n_late_held);
+    $display("responses pushed in the edge of a controller reset: R %0d, B %0d", n_edge_r_beats,
+             n_edge_b_beats);
     $display("most outstanding reads %0d, writes %0d", max_reads, max_writes);
     $display("counter checks %0d, clears %0d, reads over 65535 cycles %0d", n_counter_checks,
              n_clears, n_long_latency);
@@ -1543,10 +1663,11 @@ module tb_fy_port;
     // The scenarios must have happened, or the run proves nothing.
     if (n_r_okay == 0 || n_r_region == 0 || n_r_flush == 0 || n_interleave == 0 || n_mixed == 0
         || n_held_returns == 0 || n_flush_in_reset == 0 || n_clears == 0
-        || n_counter_checks == 0 || n_late_reads == 0) begin
+        || n_counter_checks == 0 || n_late_reads == 0 || n_edge_r_beats == 0) begin
       fail("a scenario of the test did not occur");
     end
-    if (!ReadOnly && (n_b_okay == 0 || n_b_slverr == 0 || n_b_flush == 0 || n_wr_admit == 0)) begin
+    if (!ReadOnly && (n_b_okay == 0 || n_b_slverr == 0 || n_b_flush == 0 || n_wr_admit == 0
+        || n_edge_b_beats == 0)) begin
       fail("a write scenario of the test did not occur");
     end
     $display("TEST PASSED");
