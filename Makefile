@@ -174,8 +174,14 @@ UNIT_PARAMS ?=
 PNR_DESIGNS ?= fy_refresh fy_fsw fy_rdret fy_qos fy_regs fy_mapq fy_sched fy_port_rt fy_port
 
 # The real-time port of P3RT is port 2, read-only, with deadlines from ARUSER.
+# fy_port has 56,792 cells from synth-unit at its full sizes in this
+# configuration, so both configurations are laid out with fewer reads, ROB
+# slots and FIFO entries. The 256-bit datapath and both clocks are kept.
 PNR_TOP_fy_port_rt ?= fy_port
-PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1
+PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1 MAX_READS=32 ROB_BANK_SLOTS=32 \
+	CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=4 READ_FIFO_DEPTH=4
+PNR_PARAMS_fy_port ?= MAX_READS=16 ROB_BANK_SLOTS=16 CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=2 \
+	READ_FIFO_DEPTH=4
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
 # fy_regs has 46,169 cells with four ports, so it is laid out with two.
 PNR_PARAMS_fy_regs ?= NUM_PORTS=2

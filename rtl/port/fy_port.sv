@@ -3,9 +3,17 @@ module fy_port
   import fy_pkg::*;
   import fy_port_pkg::*;
 #(
-    parameter int unsigned PORT_ID    = 0,
-    parameter bit          READ_ONLY  = 1'b0,  // no write channels
-    parameter bit          USE_ARUSER = 1'b0   // deadline from ARUSER
+    parameter int unsigned PORT_ID = 0,
+    parameter bit READ_ONLY = 1'b0,  // no write channels
+    parameter bit USE_ARUSER = 1'b0,  // deadline from ARUSER
+    // The package sizes are the defaults.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,  // outstanding AR
+    parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS,  // per channel bank
+    parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH,  // AR, AW and B crossings
+    parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH,  // W and R crossings
+    parameter int unsigned READ_FIFO_DEPTH = fy_port_pkg::READ_FIFO_DEPTH  // reads per channel
+    /* verilator lint_on VARHIDDEN */
 ) (
     // AXI SIDE
     input  logic                           aclk_i,
@@ -47,7 +55,39 @@ module fy_port
 
   `include "fy_assert.svh"
 
+  // SIZES
+  localparam int unsigned TagWidth = $clog2(MAX_READS);
+  localparam int unsigned SlotWidth = $clog2(ROB_BANK_SLOTS);
+  localparam int unsigned CmdLevelWidth = $clog2(CMD_FIFO_DEPTH) + 1;
+  localparam int unsigned DataLevelWidth = $clog2(DATA_FIFO_DEPTH) + 1;
   localparam int unsigned InflightW = $clog2(ROB_BANK_SLOTS + 1);
+
+  // Tags and slots wrap around their counters, and a slot must fit the
+  // controller's slot field.
+  if (MAX_READS < 2 || (MAX_READS & (MAX_READS - 1)) != 0) begin : g_reads_check
+    $error("fy_port: MAX_READS must be a power of two, at least 2");
+  end
+  if (ROB_BANK_SLOTS < 2 || (ROB_BANK_SLOTS & (ROB_BANK_SLOTS - 1)) != 0
+      || ROB_BANK_SLOTS > (1 << ROB_SLOT_W)) begin : g_slots_check
+    $error("fy_port: ROB_BANK_SLOTS must be a power of two from 2 to 2**ROB_SLOT_W");
+  end
+
+  // CROSSING WORDS
+  typedef struct packed {
+    logic [TagWidth-1:0] tag;
+    axi_ar_t             ar;
+  } port_ar_t;
+
+  typedef struct packed {
+    logic [TagWidth-1:0] tag;
+    axi_r_t              r;
+  } port_r_t;
+
+  typedef struct packed {
+    logic [BURST_ADDR_W-1:0] baddr;
+    logic [SlotWidth-1:0]    slot;
+    logic [DEADLINE_W-1:0]   deadline;
+  } read_req_t;
 
   // RESETS
   // Resets reach the crossings only through the handshake. a_rst_n and
@@ -95,30 +135,33 @@ module fy_port
   );
 
   // FRONT
-  logic                        ar_push;
-  port_ar_t                    ar_front;
-  logic     [ CMD_LEVEL_W-1:0] ar_level;
+  logic                          ar_push;
+  port_ar_t                      ar_front;
+  logic     [ CmdLevelWidth-1:0] ar_level;
   // The write crossings are left unused in the read-only variant.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        aw_push;
-  axi_aw_t                     aw_front;
-  logic     [ CMD_LEVEL_W-1:0] aw_level;
-  logic                        w_push;
-  port_w_t                     w_front;
-  logic     [DATA_LEVEL_W-1:0] w_level;
-  logic                        b_front_valid;
-  logic                        b_front_pop;
+  logic                          aw_push;
+  axi_aw_t                       aw_front;
+  logic     [ CmdLevelWidth-1:0] aw_level;
+  logic                          w_push;
+  port_w_t                       w_front;
+  logic     [DataLevelWidth-1:0] w_level;
+  logic                          b_front_valid;
+  logic                          b_front_pop;
   /* verilator lint_on UNUSEDSIGNAL */
-  axi_b_t                      b_front;
-  logic                        r_front_valid;
-  logic                        r_front_pop;
-  port_r_t                     r_front;
-  logic                        r_load;
-  logic     [  READ_TAG_W-1:0] r_load_tag;
-  logic     [  AXI_SIZE_W-1:0] w_size;
+  axi_b_t                        b_front;
+  logic                          r_front_valid;
+  logic                          r_front_pop;
+  port_r_t                       r_front;
+  logic                          r_load;
+  logic     [      TagWidth-1:0] r_load_tag;
+  logic     [    AXI_SIZE_W-1:0] w_size;
 
   fy_port_front #(
-      .READ_ONLY(READ_ONLY)
+      .READ_ONLY      (READ_ONLY),
+      .MAX_READS      (MAX_READS),
+      .CMD_FIFO_DEPTH (CMD_FIFO_DEPTH),
+      .DATA_FIFO_DEPTH(DATA_FIFO_DEPTH)
   ) u_front (
       .aclk_i      (aclk_i),
       .arst_ni     (arst_ni),
@@ -145,7 +188,8 @@ module fy_port
       .link_i      (link),
       .up_i        (up),
       .ar_push_o   (ar_push),
-      .ar_o        (ar_front),
+      .ar_tag_o    (ar_front.tag),
+      .ar_o        (ar_front.ar),
       .ar_level_i  (ar_level),
       .aw_push_o   (aw_push),
       .aw_o        (aw_front),
@@ -158,11 +202,14 @@ module fy_port
       .b_i         (b_front),
       .r_valid_i   (r_front_valid),
       .r_pop_o     (r_front_pop),
-      .r_i         (r_front)
+      .r_tag_i     (r_front.tag),
+      .r_i         (r_front.r)
   );
 
   // COUNTERS
-  fy_port_stats u_stats (
+  fy_port_stats #(
+      .MAX_READS(MAX_READS)
+  ) u_stats (
       .aclk_i      (aclk_i),
       .arst_ni     (arst_ni),
       .ar_fire_i   (ar_push),
@@ -179,16 +226,16 @@ module fy_port
   );
 
   // READ CROSSINGS
-  logic                        ar_fifo_ready;
-  logic                        ar_fifo_valid;
-  logic                        ar_fifo_pop;
-  logic                        ar_back_valid;
-  logic                        ar_back_ready;
-  port_ar_t                    ar_back;
-  logic                        r_back_push;
-  logic                        r_fifo_ready;
-  port_r_t                     r_back;
-  logic     [DATA_LEVEL_W-1:0] r_level;
+  logic                          ar_fifo_ready;
+  logic                          ar_fifo_valid;
+  logic                          ar_fifo_pop;
+  logic                          ar_back_valid;
+  logic                          ar_back_ready;
+  port_ar_t                      ar_back;
+  logic                          r_back_push;
+  logic                          r_fifo_ready;
+  port_r_t                       r_back;
+  logic     [DataLevelWidth-1:0] r_level;
 
   fy_async_fifo #(
       .WIDTH($bits(port_ar_t)),
@@ -230,32 +277,35 @@ module fy_port
   );
 
   // READ SPLIT
-  logic                                         alloc_valid;
-  logic                                         alloc_bank;
-  logic                                         alloc_denied;
-  logic                                         alloc_first;
-  logic                                         alloc_last;
-  logic      [  READ_TAG_W-1:0]                 alloc_tag;
-  logic      [    AXI_ID_W-1:0]                 alloc_id;
-  logic      [NUM_CHANNELS-1:0]                 alloc_ready;
-  logic      [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] alloc_slot;
-  logic      [NUM_CHANNELS-1:0]                 rq_push;
-  read_req_t                                    rq_new;
-  logic      [NUM_CHANNELS-1:0]                 rq_full;
-  logic      [NUM_CHANNELS-1:0]                 rq_valid;
-  logic      [NUM_CHANNELS-1:0]                 rq_pop;
-  read_req_t [NUM_CHANNELS-1:0]                 rq_head;
-  logic                                         rd_busy;
+  logic                                        alloc_valid;
+  logic                                        alloc_bank;
+  logic                                        alloc_denied;
+  logic                                        alloc_first;
+  logic                                        alloc_last;
+  logic      [    TagWidth-1:0]                alloc_tag;
+  logic      [    AXI_ID_W-1:0]                alloc_id;
+  logic      [NUM_CHANNELS-1:0]                alloc_ready;
+  logic      [NUM_CHANNELS-1:0][SlotWidth-1:0] alloc_slot;
+  logic      [NUM_CHANNELS-1:0]                rq_push;
+  read_req_t                                   rq_new;
+  logic      [NUM_CHANNELS-1:0]                rq_full;
+  logic      [NUM_CHANNELS-1:0]                rq_valid;
+  logic      [NUM_CHANNELS-1:0]                rq_pop;
+  read_req_t [NUM_CHANNELS-1:0]                rq_head;
+  logic                                        rd_busy;
 
   fy_port_rd_split #(
-      .USE_ARUSER(USE_ARUSER)
+      .USE_ARUSER    (USE_ARUSER),
+      .MAX_READS     (MAX_READS),
+      .ROB_BANK_SLOTS(ROB_BANK_SLOTS)
   ) u_rd_split (
       .clk_i         (cclk_i),
       .rst_ni        (b_rst_n),
       .cfg_i         (cfg_i),
       .ar_valid_i    (ar_back_valid),
       .ar_ready_o    (ar_back_ready),
-      .ar_i          (ar_back),
+      .ar_tag_i      (ar_back.tag),
+      .ar_i          (ar_back.ar),
       .alloc_valid_o (alloc_valid),
       .alloc_bank_o  (alloc_bank),
       .alloc_denied_o(alloc_denied),
@@ -266,7 +316,9 @@ module fy_port
       .alloc_ready_i (alloc_ready),
       .alloc_slot_i  (alloc_slot),
       .rq_push_o     (rq_push),
-      .rq_o          (rq_new),
+      .rq_baddr_o    (rq_new.baddr),
+      .rq_slot_o     (rq_new.slot),
+      .rq_deadline_o (rq_new.deadline),
       .rq_full_i     (rq_full),
       .busy_o        (rd_busy)
   );
@@ -296,7 +348,11 @@ module fy_port
   logic drain_q;
   logic rob_empty;
 
-  fy_port_rob u_rob (
+  fy_port_rob #(
+      .MAX_READS      (MAX_READS),
+      .ROB_BANK_SLOTS (ROB_BANK_SLOTS),
+      .DATA_FIFO_DEPTH(DATA_FIFO_DEPTH)
+  ) u_rob (
       .clk_i         (cclk_i),
       .rst_ni        (b_rst_n),
       .alloc_valid_i (alloc_valid),
@@ -313,7 +369,8 @@ module fy_port
       .rob_wr_i      (rob_wr_i),
       .r_level_i     (r_level),
       .r_push_o      (r_back_push),
-      .r_o           (r_back),
+      .r_tag_o       (r_back.tag),
+      .r_o           (r_back.r),
       .empty_o       (rob_empty)
   );
 
@@ -510,7 +567,7 @@ module fy_port
       read_req          = '0;
       read_req.port     = PORT_W'(PORT_ID);
       read_req.baddr    = rq_head[c].baddr;
-      read_req.slot     = rq_head[c].slot;
+      read_req.slot     = ROB_SLOT_W'(rq_head[c].slot);
       read_req.deadline = rq_head[c].deadline;
     end
 

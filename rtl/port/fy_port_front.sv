@@ -3,57 +3,67 @@ module fy_port_front
   import fy_pkg::*;
   import fy_port_pkg::*;
 #(
-    parameter bit READ_ONLY = 1'b0
+    parameter bit READ_ONLY = 1'b0,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,
+    parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH,
+    parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TagWidth = $clog2(MAX_READS),
+    localparam int unsigned CmdLevelWidth = $clog2(CMD_FIFO_DEPTH) + 1,
+    localparam int unsigned DataLevelWidth = $clog2(DATA_FIFO_DEPTH) + 1
 ) (
-    input  logic                        aclk_i,
-    input  logic                        arst_ni,
+    input  logic                         aclk_i,
+    input  logic                         arst_ni,
     // AXI
-    input  logic                        aw_valid_i,
-    output logic                        aw_ready_o,
+    input  logic                         aw_valid_i,
+    output logic                         aw_ready_o,
     // The write inputs are left unused in the read-only variant.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axi_aw_t                     aw_i,
-    input  logic                        w_valid_i,
-    output logic                        w_ready_o,
-    input  axi_w_t                      w_i,
+    input  axi_aw_t                      aw_i,
+    input  logic                         w_valid_i,
+    output logic                         w_ready_o,
+    input  axi_w_t                       w_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        b_valid_o,
-    input  logic                        b_ready_i,
-    output axi_b_t                      b_o,
-    input  logic                        ar_valid_i,
-    output logic                        ar_ready_o,
-    input  axi_ar_t                     ar_i,
-    output logic                        r_valid_o,
-    input  logic                        r_ready_i,
-    output axi_r_t                      r_o,
-    output logic                        active_o,
+    output logic                         b_valid_o,
+    input  logic                         b_ready_i,
+    output axi_b_t                       b_o,
+    input  logic                         ar_valid_i,
+    output logic                         ar_ready_o,
+    input  axi_ar_t                      ar_i,
+    output logic                         r_valid_o,
+    input  logic                         r_ready_i,
+    output axi_r_t                       r_o,
+    output logic                         active_o,
     // PORT-CLOCK CONFIGURATION AND COUNTER EVENTS
-    input  logic     [  RT_LIMIT_W-1:0] rt_limit_i,
-    output logic                        r_load_o,
-    output logic     [  READ_TAG_W-1:0] r_load_tag_o,
-    output logic     [  AXI_SIZE_W-1:0] w_size_o,
+    input  logic    [    RT_LIMIT_W-1:0] rt_limit_i,
+    output logic                         r_load_o,
+    output logic    [      TagWidth-1:0] r_load_tag_o,
+    output logic    [    AXI_SIZE_W-1:0] w_size_o,
     // BACK END STATE
-    input  logic                        link_i,        // crossings open to push and pop
-    input  logic                        up_i,          // back end ready for new transactions
+    input  logic                         link_i,        // crossings open to push and pop
+    input  logic                         up_i,          // back end ready for new transactions
     // CROSSINGS TO CCLK
-    output logic                        ar_push_o,
-    output port_ar_t                    ar_o,
-    input  logic     [ CMD_LEVEL_W-1:0] ar_level_i,
+    output logic                         ar_push_o,
+    output logic    [      TagWidth-1:0] ar_tag_o,
+    output axi_ar_t                      ar_o,
+    input  logic    [ CmdLevelWidth-1:0] ar_level_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    output logic                        aw_push_o,
-    output axi_aw_t                     aw_o,
-    input  logic     [ CMD_LEVEL_W-1:0] aw_level_i,
-    output logic                        w_push_o,
-    output port_w_t                     w_o,
-    input  logic     [DATA_LEVEL_W-1:0] w_level_i,
+    output logic                         aw_push_o,
+    output axi_aw_t                      aw_o,
+    input  logic    [ CmdLevelWidth-1:0] aw_level_i,
+    output logic                         w_push_o,
+    output port_w_t                      w_o,
+    input  logic    [DataLevelWidth-1:0] w_level_i,
     // CROSSINGS FROM CCLK
-    input  logic                        b_valid_i,
-    output logic                        b_pop_o,
-    input  axi_b_t                      b_i,
+    input  logic                         b_valid_i,
+    output logic                         b_pop_o,
+    input  axi_b_t                       b_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        r_valid_i,
-    output logic                        r_pop_o,
-    input  port_r_t                     r_i
+    input  logic                         r_valid_i,
+    output logic                         r_pop_o,
+    input  logic    [      TagWidth-1:0] r_tag_i,
+    input  axi_r_t                       r_i
 );
 
   `include "fy_assert.svh"
@@ -83,45 +93,45 @@ module fy_port_front
   // READ TABLE
   // Tags are handed out in circular order, so walking from the oldest tag
   // visits the transactions of each ID in AR order.
-  logic [ MAX_READS-1:0]                   rd_valid_q;
-  logic [ MAX_READS-1:0][    AXI_ID_W-1:0] rd_id_q;
-  logic [ MAX_READS-1:0][BEAT_COUNT_W-1:0] rd_left_q;  // beats not yet taken
-  logic [  READ_TAG_W:0]                   rd_alloc_q;
-  logic [  READ_TAG_W:0]                   rd_oldest_q;
-  logic [  READ_TAG_W:0]                   rd_alloc_d;
-  logic [  READ_TAG_W:0]                   rd_oldest_d;
-  logic [READ_TAG_W-1:0]                   oldest_tag;
-  logic                                    ar_ready_q;
-  logic                                    ar_fire;
-  logic                                    rt_room;
+  logic [MAX_READS-1:0]                   rd_valid_q;
+  logic [MAX_READS-1:0][    AXI_ID_W-1:0] rd_id_q;
+  logic [MAX_READS-1:0][BEAT_COUNT_W-1:0] rd_left_q;  // beats not yet taken
+  logic [   TagWidth:0]                   rd_alloc_q;
+  logic [   TagWidth:0]                   rd_oldest_q;
+  logic [   TagWidth:0]                   rd_alloc_d;
+  logic [   TagWidth:0]                   rd_oldest_d;
+  logic [ TagWidth-1:0]                   oldest_tag;
+  logic                                   ar_ready_q;
+  logic                                   ar_fire;
+  logic                                   rt_room;
 
   assign ar_fire = ar_valid_i && ar_ready_o;
-  assign oldest_tag = rd_oldest_q[READ_TAG_W-1:0];
-  assign rd_alloc_d = rd_alloc_q + (READ_TAG_W + 1)'(ar_fire);
+  assign oldest_tag = rd_oldest_q[TagWidth-1:0];
+  assign rd_alloc_d = rd_alloc_q + (TagWidth + 1)'(ar_fire);
   assign rd_oldest_d = rd_oldest_q
-      + (READ_TAG_W + 1)'((rd_oldest_q != rd_alloc_q) && !rd_valid_q[oldest_tag]);
+      + (TagWidth + 1)'((rd_oldest_q != rd_alloc_q) && !rd_valid_q[oldest_tag]);
   assign reads_done = rd_oldest_q == rd_alloc_q;
 
   assign ar_push_o = ar_fire;
-  assign ar_o.tag = rd_alloc_q[READ_TAG_W-1:0];
-  assign ar_o.ar = ar_i;
+  assign ar_tag_o = rd_alloc_q[TagWidth-1:0];
+  assign ar_o = ar_i;
   assign ar_ready_o = ar_ready_q && rt_room && link_i;
 
   // R OUTPUT REGISTER
-  logic                    r_valid_q;
-  axi_r_t                  r_q;
-  logic   [READ_TAG_W-1:0] r_tag_q;
-  logic                    r_take;
-  logic                    r_from_fifo;
-  logic                    r_from_flush;
-  logic   [READ_TAG_W-1:0] r_load_tag;
+  logic                  r_valid_q;
+  axi_r_t                r_q;
+  logic   [TagWidth-1:0] r_tag_q;
+  logic                  r_take;
+  logic                  r_from_fifo;
+  logic                  r_from_flush;
+  logic   [TagWidth-1:0] r_load_tag;
 
   assign r_take = !r_valid_q || r_ready_i;
   assign r_from_fifo = r_take && r_valid_i && !flush_q && link_i;
   assign r_from_flush = r_take && flush_q && !reads_done && rd_valid_q[oldest_tag]
       && (rd_left_q[oldest_tag] != '0);
   assign r_pop_o = r_from_fifo;
-  assign r_load_tag = r_from_fifo ? r_i.tag : oldest_tag;
+  assign r_load_tag = r_from_fifo ? r_tag_i : oldest_tag;
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin
     if (!arst_ni) begin
@@ -131,8 +141,8 @@ module fy_port_front
     end else if (r_take) begin
       r_valid_q <= r_from_fifo || r_from_flush;
       if (r_from_fifo) begin
-        r_q     <= r_i.r;
-        r_tag_q <= r_i.tag;
+        r_q     <= r_i;
+        r_tag_q <= r_tag_i;
       end else if (r_from_flush) begin
         r_q.id   <= rd_id_q[oldest_tag];
         r_q.data <= '0;
@@ -207,9 +217,9 @@ module fy_port_front
       ar_ready_q  <= 1'b0;
     end else begin
       if (ar_fire) begin
-        rd_valid_q[rd_alloc_q[READ_TAG_W-1:0]] <= 1'b1;
-        rd_id_q[rd_alloc_q[READ_TAG_W-1:0]]    <= ar_i.id;
-        rd_left_q[rd_alloc_q[READ_TAG_W-1:0]]  <= BEAT_COUNT_W'(ar_i.len) + BEAT_COUNT_W'(1);
+        rd_valid_q[rd_alloc_q[TagWidth-1:0]] <= 1'b1;
+        rd_id_q[rd_alloc_q[TagWidth-1:0]]    <= ar_i.id;
+        rd_left_q[rd_alloc_q[TagWidth-1:0]]  <= BEAT_COUNT_W'(ar_i.len) + BEAT_COUNT_W'(1);
       end
       if (r_from_fifo || r_from_flush) begin
         rd_left_q[r_load_tag] <= rd_left_q[r_load_tag] - BEAT_COUNT_W'(1);
@@ -220,7 +230,7 @@ module fy_port_front
       rd_alloc_q <= rd_alloc_d;
       rd_oldest_q <= rd_oldest_d;
       ar_ready_q  <= run_d && ((32'(ar_level_i) + 32'(ar_fire)) < CMD_FIFO_DEPTH)
-          && ((rd_alloc_d - rd_oldest_d) < (READ_TAG_W + 1)'(MAX_READS));
+          && ((rd_alloc_d - rd_oldest_d) < (TagWidth + 1)'(MAX_READS));
     end
   end
 
@@ -376,15 +386,14 @@ module fy_port_front
   assign active_o = active_q;
 
   // ASSERTIONS
-  `FY_ASSERT(a_r_from_fifo_owned, r_from_fifo |-> rd_valid_q[r_i.tag] && rd_left_q[r_i.tag] != '0,
+  `FY_ASSERT(a_r_from_fifo_owned, r_from_fifo |-> rd_valid_q[r_tag_i] && rd_left_q[r_tag_i] != '0,
              aclk_i, arst_ni)
-  `FY_ASSERT(a_r_id_matches, r_from_fifo |-> r_i.r.id == rd_id_q[r_i.tag], aclk_i, arst_ni)
-  `FY_ASSERT(a_rlast_matches,
-             r_from_fifo |-> r_i.r.last == (rd_left_q[r_i.tag] == BEAT_COUNT_W'(1)), aclk_i,
+  `FY_ASSERT(a_r_id_matches, r_from_fifo |-> r_i.id == rd_id_q[r_tag_i], aclk_i, arst_ni)
+  `FY_ASSERT(a_rlast_matches, r_from_fifo |-> r_i.last == (rd_left_q[r_tag_i] == BEAT_COUNT_W'(1)),
+             aclk_i, arst_ni)
+  `FY_ASSERT(a_read_limit, (rd_alloc_q - rd_oldest_q) <= (TagWidth + 1)'(MAX_READS), aclk_i,
              arst_ni)
-  `FY_ASSERT(a_read_limit, (rd_alloc_q - rd_oldest_q) <= (READ_TAG_W + 1)'(MAX_READS), aclk_i,
-             arst_ni)
-  `FY_ASSERT(a_alloc_free, ar_fire |-> !rd_valid_q[rd_alloc_q[READ_TAG_W-1:0]], aclk_i, arst_ni)
+  `FY_ASSERT(a_alloc_free, ar_fire |-> !rd_valid_q[rd_alloc_q[TagWidth-1:0]], aclk_i, arst_ni)
   `FY_ASSERT(a_ar_in_hold, ar_valid_i && !ar_ready_o |=> ar_valid_i && $stable(ar_i), aclk_i,
              arst_ni)
   `FY_ASSERT_KNOWN(a_ar_ready_known, ar_ready_o, aclk_i, arst_ni)

@@ -4,13 +4,12 @@ package fy_port_pkg;
   import fy_pkg::*;
 
   // SIZES
-  localparam int unsigned READ_TAG_W = $clog2(MAX_READS);
+  // The depths and MAX_READS and ROB_BANK_SLOTS of fy_pkg are the defaults
+  // of the fy_port parameters, which every size-dependent width follows.
   localparam int unsigned WRITE_PTR_W = $clog2(MAX_WRITES);
   localparam int unsigned BEAT_COUNT_W = AXI_LEN_W + 1;
   localparam int unsigned CMD_FIFO_DEPTH = 16;  // AR, AW and B crossings
-  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH) + 1;
   localparam int unsigned DATA_FIFO_DEPTH = 8;  // W and R crossings
-  localparam int unsigned DATA_LEVEL_W = $clog2(DATA_FIFO_DEPTH) + 1;
   localparam int unsigned READ_FIFO_DEPTH = 16;
   localparam int unsigned WRITE_FIFO_DEPTH = 2;
   localparam int unsigned ROB_WINDOW = 4;
@@ -35,20 +34,12 @@ package fy_port_pkg;
   } link_state_e;
 
   // CLOCK CROSSINGS
-  typedef struct packed {
-    logic [READ_TAG_W-1:0] tag;
-    axi_ar_t               ar;
-  } port_ar_t;
-
+  // The AR and R crossings also carry the read tag, whose width follows
+  // MAX_READS, so their words are declared in fy_port.
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } port_w_t;
-
-  typedef struct packed {
-    logic [READ_TAG_W-1:0] tag;
-    axi_r_t                r;
-  } port_r_t;
 
   // BURST WALKER COMMAND
   typedef struct packed {
@@ -60,12 +51,6 @@ package fy_port_pkg;
 
   // SPLIT REQUESTS
   typedef struct packed {
-    logic [BURST_ADDR_W-1:0] baddr;
-    logic [ROB_SLOT_W-1:0]   slot;
-    logic [DEADLINE_W-1:0]   deadline;
-  } read_req_t;
-
-  typedef struct packed {
     logic [AXI_ID_W-1:0]     id;
     logic                    last;      // last beat of its burst
     logic                    err;       // some beat of the burst failed its region
@@ -75,13 +60,5 @@ package fy_port_pkg;
     logic [AXI_STRB_W-1:0]   strb;
     logic [AXI_DATA_W-1:0]   data;
   } write_req_t;
-
-  // ROB TRANSACTION
-  typedef struct packed {
-    logic [READ_TAG_W-1:0]                   tag;
-    logic [AXI_ID_W-1:0]                     id;
-    logic                                    bank;       // bank of the next beat
-    logic [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] next_slot;  // next beat slot in each bank
-  } rob_txn_t;
 
 endpackage

@@ -3,49 +3,58 @@ module fy_port_rd_split
   import fy_pkg::*;
   import fy_port_pkg::*;
 #(
-    parameter bit USE_ARUSER = 1'b0
+    parameter bit USE_ARUSER = 1'b0,
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,
+    parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TagWidth = $clog2(MAX_READS),
+    localparam int unsigned SlotWidth = $clog2(ROB_BANK_SLOTS)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Only the regions and the deadline are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  port_cfg_t                                    cfg_i,
+    input  port_cfg_t                                   cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // AR FROM THE FRONT
-    input  logic                                         ar_valid_i,
-    output logic                                         ar_ready_o,
-    input  port_ar_t                                     ar_i,
+    input  logic                                        ar_valid_i,
+    output logic                                        ar_ready_o,
+    input  logic      [    TagWidth-1:0]                ar_tag_i,
+    input  axi_ar_t                                     ar_i,
     // ROB SLOT ALLOCATION
-    output logic                                         alloc_valid_o,
-    output logic                                         alloc_bank_o,
-    output logic                                         alloc_denied_o,
-    output logic                                         alloc_first_o,
-    output logic                                         alloc_last_o,
-    output logic      [  READ_TAG_W-1:0]                 alloc_tag_o,
-    output logic      [    AXI_ID_W-1:0]                 alloc_id_o,
-    input  logic      [NUM_CHANNELS-1:0]                 alloc_ready_i,
-    input  logic      [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] alloc_slot_i,
+    output logic                                        alloc_valid_o,
+    output logic                                        alloc_bank_o,
+    output logic                                        alloc_denied_o,
+    output logic                                        alloc_first_o,
+    output logic                                        alloc_last_o,
+    output logic      [    TagWidth-1:0]                alloc_tag_o,
+    output logic      [    AXI_ID_W-1:0]                alloc_id_o,
+    input  logic      [NUM_CHANNELS-1:0]                alloc_ready_i,
+    input  logic      [NUM_CHANNELS-1:0][SlotWidth-1:0] alloc_slot_i,
     // READ REQUEST FIFOS
-    output logic      [NUM_CHANNELS-1:0]                 rq_push_o,
-    output read_req_t                                    rq_o,
-    input  logic      [NUM_CHANNELS-1:0]                 rq_full_i,
-    output logic                                         busy_o
+    output logic      [NUM_CHANNELS-1:0]                rq_push_o,
+    output logic      [BURST_ADDR_W-1:0]                rq_baddr_o,
+    output logic      [   SlotWidth-1:0]                rq_slot_o,
+    output logic      [  DEADLINE_W-1:0]                rq_deadline_o,
+    input  logic      [NUM_CHANNELS-1:0]                rq_full_i,
+    output logic                                        busy_o
 );
 
   `include "fy_assert.svh"
 
   // TRANSACTION FIELDS
-  logic       [READ_TAG_W-1:0] tag_q;
+  logic       [  TagWidth-1:0] tag_q;
   logic       [  AXI_ID_W-1:0] id_q;
   logic       [DEADLINE_W-1:0] user_q;
   logic                        cmd_ready;
   logic                        load;
   burst_cmd_t                  cmd;
 
-  assign cmd.addr = ar_i.ar.addr;
-  assign cmd.len = ar_i.ar.len;
-  assign cmd.size = ar_i.ar.size;
-  assign cmd.burst = ar_i.ar.burst;
+  assign cmd.addr = ar_i.addr;
+  assign cmd.len = ar_i.len;
+  assign cmd.size = ar_i.size;
+  assign cmd.burst = ar_i.burst;
   assign ar_ready_o = cmd_ready;
   assign load = ar_valid_i && cmd_ready;
 
@@ -55,9 +64,9 @@ module fy_port_rd_split
       id_q   <= '0;
       user_q <= '0;
     end else if (load) begin
-      tag_q  <= ar_i.tag;
-      id_q   <= ar_i.ar.id;
-      user_q <= ar_i.ar.user;
+      tag_q  <= ar_tag_i;
+      id_q   <= ar_i.id;
+      user_q <= ar_i.user;
     end
   end
 
@@ -109,9 +118,9 @@ module fy_port_rd_split
     assign rq_push_o[c] = beat_ready && beat_pass && (channel == 1'(c));
   end
 
-  assign rq_o.baddr    = beat_baddr;
-  assign rq_o.slot     = alloc_slot_i[channel];
-  assign rq_o.deadline = USE_ARUSER ? user_q : cfg_i.deadline;
+  assign rq_baddr_o    = beat_baddr;
+  assign rq_slot_o     = alloc_slot_i[channel];
+  assign rq_deadline_o = USE_ARUSER ? user_q : cfg_i.deadline;
   assign busy_o        = beat_valid;
 
   // ASSERTIONS

@@ -2,33 +2,50 @@
 module fy_port_rob
   import fy_pkg::*;
   import fy_port_pkg::*;
-(
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,
+    parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS,
+    parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TagWidth = $clog2(MAX_READS),
+    localparam int unsigned SlotWidth = $clog2(ROB_BANK_SLOTS),
+    localparam int unsigned DataLevelWidth = $clog2(DATA_FIFO_DEPTH) + 1
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // SLOT ALLOCATION
-    input  logic                                       alloc_valid_i,
-    input  logic                                       alloc_bank_i,
-    input  logic                                       alloc_denied_i,
-    input  logic                                       alloc_first_i,
-    input  logic                                       alloc_last_i,
-    input  logic    [  READ_TAG_W-1:0]                 alloc_tag_i,
-    input  logic    [    AXI_ID_W-1:0]                 alloc_id_i,
-    output logic    [NUM_CHANNELS-1:0]                 alloc_ready_o,
-    output logic    [NUM_CHANNELS-1:0][ROB_SLOT_W-1:0] alloc_slot_o,
+    input  logic                                        alloc_valid_i,
+    input  logic                                        alloc_bank_i,
+    input  logic                                        alloc_denied_i,
+    input  logic                                        alloc_first_i,
+    input  logic                                        alloc_last_i,
+    input  logic    [      TagWidth-1:0]                alloc_tag_i,
+    input  logic    [      AXI_ID_W-1:0]                alloc_id_i,
+    output logic    [  NUM_CHANNELS-1:0]                alloc_ready_o,
+    output logic    [  NUM_CHANNELS-1:0][SlotWidth-1:0] alloc_slot_o,
     // READ DATA FROM THE CHANNELS
-    input  logic                                       fill_en_i,
-    input  logic    [NUM_CHANNELS-1:0]                 rob_wr_valid_i,
-    input  rob_wr_t [NUM_CHANNELS-1:0]                 rob_wr_i,
+    input  logic                                        fill_en_i,
+    input  logic    [  NUM_CHANNELS-1:0]                rob_wr_valid_i,
+    input  rob_wr_t [  NUM_CHANNELS-1:0]                rob_wr_i,
     // R TOWARD THE FRONT
-    input  logic    [DATA_LEVEL_W-1:0]                 r_level_i,
-    output logic                                       r_push_o,
-    output port_r_t                                    r_o,
-    output logic                                       empty_o
+    input  logic    [DataLevelWidth-1:0]                r_level_i,
+    output logic                                        r_push_o,
+    output logic    [      TagWidth-1:0]                r_tag_o,
+    output axi_r_t                                      r_o,
+    output logic                                        empty_o
 );
 
   `include "fy_assert.svh"
 
   localparam int unsigned WindowCountW = $clog2(ROB_WINDOW + 1);
+
+  typedef struct packed {
+    logic [TagWidth-1:0]                    tag;
+    logic [AXI_ID_W-1:0]                    id;
+    logic                                   bank;       // bank of the next beat
+    logic [NUM_CHANNELS-1:0][SlotWidth-1:0] next_slot;  // next beat slot in each bank
+  } rob_txn_t;
 
   // SLOT STATE
   logic     [NUM_CHANNELS-1:0][ROB_BANK_SLOTS-1:0] busy_q;
@@ -37,9 +54,9 @@ module fy_port_rob
   logic     [NUM_CHANNELS-1:0][ROB_BANK_SLOTS-1:0] linked_q;  // next beat has its slot
   logic     [NUM_CHANNELS-1:0][ROB_BANK_SLOTS-1:0] last_q;
   logic     [NUM_CHANNELS-1:0][ROB_BANK_SLOTS-1:0] next_bank_q;
-  logic     [NUM_CHANNELS-1:0][    ROB_SLOT_W-1:0] alloc_ptr_q;
+  logic     [NUM_CHANNELS-1:0][     SlotWidth-1:0] alloc_ptr_q;
   logic                                            prev_bank_q;
-  logic     [  ROB_SLOT_W-1:0]                     prev_slot_q;
+  logic     [   SlotWidth-1:0]                     prev_slot_q;
 
   // TRANSACTION QUEUE
   // Holds every transaction that has not reached the window. The front
@@ -98,9 +115,9 @@ module fy_port_rob
   logic [ROB_WINDOW-1:0] candidate;
 
   for (genvar k = 0; k < ROB_WINDOW; k++) begin : g_candidate
-    logic                  bank;
-    logic [ROB_SLOT_W-1:0] slot;
-    logic [           k:0] older_same_id;
+    logic                 bank;
+    logic [SlotWidth-1:0] slot;
+    logic [          k:0] older_same_id;
 
     assign bank = win_q[k].bank;
     assign slot = win_q[k].next_slot[bank];
@@ -125,7 +142,7 @@ module fy_port_rob
   logic                          release_valid;
   logic [$clog2(ROB_WINDOW)-1:0] pick;
   logic                          release_bank;
-  logic [        ROB_SLOT_W-1:0] release_slot;
+  logic [         SlotWidth-1:0] release_slot;
   logic                          release_last;
   logic                          stage_valid_q;
 
@@ -150,7 +167,7 @@ module fy_port_rob
     win_d = win_q;
     win_count_d = win_count_q;
     if (release_valid) begin
-      win_d[pick].next_slot[release_bank] = release_slot + ROB_SLOT_W'(1);
+      win_d[pick].next_slot[release_bank] = release_slot + SlotWidth'(1);
       win_d[pick].bank = next_bank_q[release_bank][release_slot];
       if (release_last) begin
         for (int k = 0; k < ROB_WINDOW - 1; k++) begin
@@ -179,10 +196,14 @@ module fy_port_rob
   end
 
   // SLOT UPDATE
-  logic [NUM_CHANNELS-1:0] fill;
+  // The controller carries slots at its own width, of which this bank size
+  // uses the low bits.
+  logic [NUM_CHANNELS-1:0]                fill;
+  logic [NUM_CHANNELS-1:0][SlotWidth-1:0] fill_slot;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_fill
-    assign fill[c] = fill_en_i && rob_wr_valid_i[c];
+    assign fill[c]      = fill_en_i && rob_wr_valid_i[c];
+    assign fill_slot[c] = rob_wr_i[c].slot[SlotWidth-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,7 +224,7 @@ module fy_port_rob
         err_q[alloc_bank_i][alloc_ptr_q[alloc_bank_i]] <= alloc_denied_i;
         linked_q[alloc_bank_i][alloc_ptr_q[alloc_bank_i]] <= 1'b0;
         last_q[alloc_bank_i][alloc_ptr_q[alloc_bank_i]] <= alloc_last_i;
-        alloc_ptr_q[alloc_bank_i] <= alloc_ptr_q[alloc_bank_i] + ROB_SLOT_W'(1);
+        alloc_ptr_q[alloc_bank_i] <= alloc_ptr_q[alloc_bank_i] + SlotWidth'(1);
         prev_bank_q <= alloc_bank_i;
         prev_slot_q <= alloc_ptr_q[alloc_bank_i];
         if (!alloc_first_i) begin
@@ -213,8 +234,8 @@ module fy_port_rob
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (fill[c]) begin
-          filled_q[c][rob_wr_i[c].slot] <= 1'b1;
-          err_q[c][rob_wr_i[c].slot]    <= rob_wr_i[c].err;
+          filled_q[c][fill_slot[c]] <= 1'b1;
+          err_q[c][fill_slot[c]]    <= rob_wr_i[c].err;
         end
       end
       if (release_valid) begin
@@ -234,7 +255,7 @@ module fy_port_rob
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (fill[c]),
-        .waddr_i(rob_wr_i[c].slot),
+        .waddr_i(fill_slot[c]),
         .wdata_i(rob_wr_i[c].data),
         .re_i   (release_valid && (release_bank == 1'(c))),
         .raddr_i(release_slot),
@@ -243,11 +264,11 @@ module fy_port_rob
   end
 
   // OUTPUT STAGE
-  logic                  stage_bank_q;
-  logic                  stage_err_q;
-  logic                  stage_last_q;
-  logic [READ_TAG_W-1:0] stage_tag_q;
-  logic [  AXI_ID_W-1:0] stage_id_q;
+  logic                stage_bank_q;
+  logic                stage_err_q;
+  logic                stage_last_q;
+  logic [TagWidth-1:0] stage_tag_q;
+  logic [AXI_ID_W-1:0] stage_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,19 +290,20 @@ module fy_port_rob
     end
   end
 
-  assign r_push_o   = stage_valid_q;
-  assign r_o.tag    = stage_tag_q;
-  assign r_o.r.id   = stage_id_q;
-  assign r_o.r.data = stage_err_q ? '0 : read_data[stage_bank_q];
-  assign r_o.r.resp = stage_err_q ? RESP_SLVERR : RESP_OKAY;
-  assign r_o.r.last = stage_last_q;
+  assign r_push_o = stage_valid_q;
+  assign r_tag_o  = stage_tag_q;
+  assign r_o.id   = stage_id_q;
+  assign r_o.data = stage_err_q ? '0 : read_data[stage_bank_q];
+  assign r_o.resp = stage_err_q ? RESP_SLVERR : RESP_OKAY;
+  assign r_o.last = stage_last_q;
 
-  assign empty_o = !(|busy_q) && (win_count_q == '0) && !txn_valid && !stage_valid_q;
+  assign empty_o  = !(|busy_q) && (win_count_q == '0) && !txn_valid && !stage_valid_q;
 
   // ASSERTIONS
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_assert
-    `FY_ASSERT(a_fill_busy, fill[c] |-> busy_q[c][rob_wr_i[c].slot], clk_i, rst_ni)
-    `FY_ASSERT(a_fill_once, fill[c] |-> !filled_q[c][rob_wr_i[c].slot], clk_i, rst_ni)
+    `FY_ASSERT(a_fill_busy, fill[c] |-> busy_q[c][fill_slot[c]], clk_i, rst_ni)
+    `FY_ASSERT(a_fill_once, fill[c] |-> !filled_q[c][fill_slot[c]], clk_i, rst_ni)
+    `FY_ASSERT(a_fill_in_bank, fill[c] |-> 32'(rob_wr_i[c].slot) < ROB_BANK_SLOTS, clk_i, rst_ni)
   end
   `FY_ASSERT(a_txn_no_overflow, !(txn_push && txn_full), clk_i, rst_ni)
   `FY_ASSERT(a_alloc_free, alloc_valid_i |-> alloc_ready_o[alloc_bank_i], clk_i, rst_ni)

@@ -1,17 +1,21 @@
 // Byte and read latency counters of one port, in aclk and reset only by the port's own reset.
 module fy_port_stats
   import fy_pkg::*;
-  import fy_port_pkg::*;
-(
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter  int unsigned MAX_READS = fy_pkg::MAX_READS,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned TagWidth  = $clog2(MAX_READS)
+) (
     input  logic                         aclk_i,
     input  logic                         arst_ni,
     // AR HANDSHAKE
     input  logic                         ar_fire_i,
-    input  logic        [READ_TAG_W-1:0] ar_tag_i,
+    input  logic        [  TagWidth-1:0] ar_tag_i,
     input  logic        [AXI_SIZE_W-1:0] ar_size_i,
     // R OUTPUT REGISTER LOAD
     input  logic                         r_load_i,
-    input  logic        [READ_TAG_W-1:0] r_load_tag_i,
+    input  logic        [  TagWidth-1:0] r_load_tag_i,
     // BEAT HANDSHAKES
     input  logic                         r_fire_i,
     input  logic                         r_last_i,

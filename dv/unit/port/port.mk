@@ -14,6 +14,9 @@ UNIT_PORT_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_
 UNIT_PORT_DEFINES_rw :=
 UNIT_PORT_DEFINES_ro := +define+TB_READ_ONLY
 UNIT_PORT_DEFINES_meta := +define+FY_SYNC_RANDOM_DELAY +define+TB_METASTABILITY
+# small is rw at the reduced sizes of the fy_port layout. It is not in the
+# default list and runs with UNIT_PORT_VARIANTS=small.
+UNIT_PORT_DEFINES_small := +define+TB_SMALL
 
 .PHONY: unit-port lint-port
 

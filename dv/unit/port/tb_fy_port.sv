@@ -13,6 +13,22 @@ module tb_fy_port;
   localparam bit UseAruser = 1'b0;
 `endif
   localparam int unsigned PortId = 1;
+`ifdef TB_SMALL
+  // The reduced sizes of the fy_port layout
+  localparam bit SmallSizes = 1'b1;
+  localparam int unsigned ReadLimit = 16;
+  localparam int unsigned BankSlots = 16;
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned DataDepth = 2;
+  localparam int unsigned ReadDepth = 4;
+`else
+  localparam bit SmallSizes = 1'b0;
+  localparam int unsigned ReadLimit = MAX_READS;
+  localparam int unsigned BankSlots = ROB_BANK_SLOTS;
+  localparam int unsigned CmdDepth = fy_port_pkg::CMD_FIFO_DEPTH;
+  localparam int unsigned DataDepth = fy_port_pkg::DATA_FIFO_DEPTH;
+  localparam int unsigned ReadDepth = fy_port_pkg::READ_FIFO_DEPTH;
+`endif
   localparam int unsigned AclkPeriod = 3126;
   localparam int unsigned StallCycles = 20000;  // aclk cycles without a handshake while work waits
 `ifdef TB_METASTABILITY
@@ -103,9 +119,14 @@ module tb_fy_port;
   logic                           reset_busy;
 
   fy_port #(
-      .PORT_ID   (PortId),
-      .READ_ONLY (ReadOnly),
-      .USE_ARUSER(UseAruser)
+      .PORT_ID        (PortId),
+      .READ_ONLY      (ReadOnly),
+      .USE_ARUSER     (UseAruser),
+      .MAX_READS      (ReadLimit),
+      .ROB_BANK_SLOTS (BankSlots),
+      .CMD_FIFO_DEPTH (CmdDepth),
+      .DATA_FIFO_DEPTH(DataDepth),
+      .READ_FIFO_DEPTH(ReadDepth)
   ) u_dut (
       .aclk_i        (aclk),
       .arst_ni       (arst_n),
@@ -640,7 +661,7 @@ module tb_fy_port;
           int unsigned open;
           open = 0;
           for (int i = 0; i < 64; i++) open += rd_by_id[i].size();
-          if (open > MAX_READS) fail($sformatf("%0d reads outstanding", open));
+          if (open > ReadLimit) fail($sformatf("%0d reads outstanding", open));
           if (open > max_reads) max_reads = open;
         end
         for (int n = 0; n <= t.len; n++) begin
@@ -1456,7 +1477,9 @@ module tb_fy_port;
     single_beat = 1'b0;
     r_ready_percent = 70;
     b_ready_percent = 70;
-    if (max_reads != MAX_READS || (!ReadOnly && max_writes != MAX_WRITES)) begin
+    // At the reduced sizes the crossings fill before MAX_WRITES writes are
+    // outstanding, so only the read limit is reached there.
+    if (max_reads != ReadLimit || (!ReadOnly && !SmallSizes && max_writes != MAX_WRITES)) begin
       fail($sformatf("limits not reached: %0d reads, %0d writes", max_reads, max_writes));
     end
 
