@@ -297,3 +297,66 @@ reset-crossing rule, and the change was reviewed again with the same brief.
        cycles after its ACT whatever tRAS is so no stale miss winner closes
        a fresh row, and the urgent-class split moves into stage one.
      - ``make synth`` (the rewrite inside each variant, every clock with positive slack), ``make synth-unit UNIT=fy_sched`` (negative slack on input paths only, see the README), ``make top-stress`` (seed 5 draws a tRAS of 2 cycles at SP2)
+
+Write drain under urgent reads
+------------------------------
+
+A saturating real-time port with every read urgent held the read phase past
+the high watermark. Writes filled the queue, the general ports could no
+longer be admitted, and the real-time port took their slots over budget. We
+changed the plan so that only entries admitted within budget keep a
+deadline, and the high watermark starts a bounded drain ahead of urgent
+reads. One reviewer checked the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Writes at the high watermark share banks with urgent reads to other
+       rows. The row pick precharges the write row for the urgent read and
+       the owned-row rule keeps it, so the drain never reaches its minimum
+       and never ends.
+     - high
+     - In a drain the column winners are writes only, rows for urgent reads
+       open only in banks with no eligible write, and the owned-row rule
+       waits for the drain to end.
+     - ``make unit-sched`` (``drain_d1``), ``make top-p3rt-drain-same-bank``
+   * - D2
+     - Writes are still at the high watermark when the minimum is reached.
+       The urgent read ends the drain and the next cycle starts another, so
+       no read ever issues.
+     - high
+     - After a drain that urgent reads ended, the channel stays in reads
+       until every read that was urgent at the turn has issued.
+     - ``make unit-sched`` (``drain_d2``), ``make top-p3rt-drain-turn``
+   * - D3
+     - Sixteen write misses to eight rows of one bank take about 280 cycles,
+       so a drain bounded only in writes keeps an urgent read waiting about
+       390 cycles.
+     - high
+     - The drain also ends at a programmed cycle limit, and the real-time
+       latency budget includes that limit and both turnarounds.
+     - ``make unit-sched`` (``drain_d3``), ``make top-p3rt-drain-one-bank``
+   * - D4
+     - A real-time read admitted partly over budget loses the deadline of its
+       tail, and a later read of the same ID waits for it in the reorder
+       buffer.
+     - medium
+     - None to the structure. The latency limit holds while the port stays
+       within its programmed rate, and the specification states that such
+       reads are outside it.
+     - ``make unit-mapq`` (``budget``), ``make top-p3rt-rt-over-budget``
+   * - D5
+     - WR_HIGH above 48 - RT_RESERVE is never reached by general writes, and
+       a minimum of zero restores the old rule.
+     - medium
+     - A write is refused with PSLVERR unless WR_LOW < WR_HIGH <=
+       48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES
+       is not zero.
+     - ``make unit-regs``, ``make top-drain-regs``, ``make top-p3rt-drain-regs``
