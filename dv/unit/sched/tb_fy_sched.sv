@@ -1987,8 +1987,13 @@ module tb_fy_sched;
     if (reset_on) begin
       // Reset in mid-traffic, with an admission in the first cycle after it.
       rows_at_reset = (test_name == "reset_open");
-      wait (cycle >= reset_at &&
-            (!rows_at_reset || open_bank_count() >= 3 || cycle >= reset_at + watchdog));
+      // Polled at every cycle step rather than waited on. The simulator
+      // evaluates a function call in a wait condition only once, and in a
+      // coverage build the whole condition, so the wait never ended there.
+      while (!(cycle >= reset_at &&
+               (!rows_at_reset || open_bank_count() >= 3 || cycle >= reset_at + watchdog))) begin
+        @(cycle);
+      end
       if (rows_at_reset) begin
         $display("reset at %0d with %0d banks open", cycle, open_bank_count());
         if (open_bank_count() < 3) fail("fewer than three banks open at the reset");
