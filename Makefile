@@ -1,6 +1,10 @@
 VARIANTS := p4 p3rt
 JOBS ?= 2
-BUILD := build
+# COVERAGE=1 builds every Verilator bench with coverage points, all under
+# build/cov, and every run leaves a data file there (see dv/coverage.mk).
+COVERAGE ?= 0
+COV_DIR := build/cov
+BUILD := $(if $(filter 1,$(COVERAGE)),$(COV_DIR),build)
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(TEST_DIR)/results.txt
 
@@ -77,6 +81,17 @@ KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-share top-p3rt-rt-over-budget
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4
 
+# WALL-TIME LIMITS
+# Every bench build and bench run goes through dv/timed-run, so a stalled one
+# fails its test and is listed instead of holding CI to its own limit. Values
+# are in seconds. The wall time of every run of make test is kept in
+# run_times.txt next to the results.
+TIMED_RUN := sh dv/timed-run
+UNIT_BUILD_TIMEOUT ?= 1200
+UNIT_TIMEOUT ?= 600
+UNIT_BUILD_LIMIT = $(TIMED_RUN) $(UNIT_BUILD_TIMEOUT)
+UNIT_RUN_LIMIT = $(TIMED_RUN) $(UNIT_TIMEOUT)
+
 define run_tests
 	@mkdir -p $(TEST_DIR)
 	@printf '%s\n' $(1) | xargs -P $(TEST_JOBS) -I{} sh -c '\
@@ -100,8 +115,8 @@ top-tests: tb-build-p4 tb-build-p3rt
 
 test:
 	@mkdir -p $(TEST_DIR)
-	@rm -f $(TEST_RESULTS) $(TEST_DIR)/summary.txt
-	@$(MAKE) --no-print-directory unit-tests top-tests
+	@rm -f $(TEST_RESULTS) $(TEST_DIR)/summary.txt $(TEST_DIR)/run_times.txt
+	@FY_RUN_TIMES=$(abspath $(TEST_DIR)/run_times.txt) $(MAKE) --no-print-directory unit-tests top-tests
 	@passed=$$(grep -c '^PASS' $(TEST_RESULTS) || true); \
 	failed=$$(grep -c '^FAIL' $(TEST_RESULTS) || true); \
 	known=$$(grep -c '^KNOWN' $(TEST_RESULTS) || true); \
@@ -117,7 +132,7 @@ UNIT_COMMON_SEEDS ?= 1 2 3 4 5 6 7 8
 
 $(UNIT_COMMON_BIN): $(COMMON_RTL) dv/unit/common/tb_fy_common.sv
 	@mkdir -p $(UNIT_COMMON_DIR)
-	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_COMMON_DIR)/obj --top-module tb_fy_common \
 	  +incdir+rtl/common rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
@@ -129,7 +144,7 @@ $(UNIT_COMMON_BIN): $(COMMON_RTL) dv/unit/common/tb_fy_common.sv
 unit-common: $(UNIT_COMMON_BIN)
 	@set -e; for seed in $(UNIT_COMMON_SEEDS); do \
 	  log=$(UNIT_COMMON_DIR)/seed_$$seed.log; \
-	  $(UNIT_COMMON_BIN) +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	  $(UNIT_RUN_LIMIT) $(UNIT_COMMON_BIN) +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
 	    || { tail -n 20 $$log; echo "unit-common seed $$seed: FAIL"; exit 1; }; \
 	  grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-common seed $$seed: FAIL"; exit 1; }; \
 	  echo "unit-common seed $$seed: PASS"; \
@@ -137,7 +152,7 @@ unit-common: $(UNIT_COMMON_BIN)
 	@set -e; for side in w:a_no_write_reset_alone r:a_no_read_reset_alone; do \
 	  set -- $$(echo $$side | tr ':' ' '); \
 	  log=$(UNIT_COMMON_DIR)/reset_alone_$$1.log; \
-	  if $(UNIT_COMMON_BIN) +verilator+seed+1 +fifo_reset_alone=$$1 > $$log 2>&1; then \
+	  if $(UNIT_RUN_LIMIT) $(UNIT_COMMON_BIN) +verilator+seed+1 +fifo_reset_alone=$$1 > $$log 2>&1; then \
 	    echo "unit-common FIFO $$1 reset alone: FAIL (run ended clean)"; exit 1; \
 	  fi; \
 	  grep -q "$$2 failed" $$log || { tail -n 20 $$log; echo "unit-common FIFO $$1 reset alone: FAIL"; exit 1; }; \

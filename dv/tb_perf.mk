@@ -18,7 +18,7 @@ define tb_perf_rule
 top-$(1): $(TB_BIN_P4)
 	@mkdir -p $(TB_DIR)/logs
 	@log=$(TB_DIR)/logs/p4_$(1)_$(2).log; \
-	timeout $(TB_TIMEOUT) $(TB_BIN_P4) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
+	$(TB_RUN_LIMIT) $(TB_BIN_P4) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
 	grep -E '^[0-9. ]+ns FIGURE' $$$$log | sed 's/^[0-9. ]*ns //'; \
 	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS' && ! grep -q '%Error' $$$$log; then \
@@ -26,7 +26,7 @@ top-$(1): $(TB_BIN_P4)
 	else \
 	  if grep -q '%Error' $$$$log; then echo "FAIL top-$(1) seed=$(2) (p4): $$$$(grep -m1 '%Error' $$$$log)"; \
 	  elif [ -n "$$$$line" ]; then echo "$$$$line (p4)"; \
-	  else echo "FAIL top-$(1) seed=$(2) (p4): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion' $$$$log)"; fi; \
+	  else echo "FAIL top-$(1) seed=$(2) (p4): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion|TIME LIMIT' $$$$log)"; fi; \
 	  exit 1; \
 	fi
 endef
@@ -47,7 +47,7 @@ define tb_perf_p3rt_rule
 top-p3rt-$(1): $(TB_BIN_P3RT)
 	@mkdir -p $(TB_DIR)/logs
 	@log=$(TB_DIR)/logs/p3rt_$(1)_$(2).log; \
-	timeout $(TB_TIMEOUT) $(TB_BIN_P3RT) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
+	$(TB_RUN_LIMIT) $(TB_BIN_P3RT) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
 	grep -E '^[0-9. ]+ns FIGURE' $$$$log | sed 's/^[0-9. ]*ns //'; \
 	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS' && ! grep -q '%Error' $$$$log; then \
@@ -55,7 +55,7 @@ top-p3rt-$(1): $(TB_BIN_P3RT)
 	else \
 	  if grep -q '%Error' $$$$log; then echo "FAIL top-$(1) seed=$(2) (p3rt): $$$$(grep -m1 '%Error' $$$$log)"; \
 	  elif [ -n "$$$$line" ]; then echo "$$$$line (p3rt)"; \
-	  else echo "FAIL top-$(1) seed=$(2) (p3rt): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion' $$$$log)"; fi; \
+	  else echo "FAIL top-$(1) seed=$(2) (p3rt): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion|TIME LIMIT' $$$$log)"; fi; \
 	  exit 1; \
 	fi
 endef

@@ -55,10 +55,18 @@ build_and_test() {
   timeout -k 30 "$limit" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
     make --no-print-directory JOBS=2 -C "$dir" "$test" > "$dir/test.log" 2>&1
   rc=$?
+  # A bench run or build cut at its own wall-time limit (dv/timed-run) is a
+  # time-out as well, never a kill.
   case $rc in
     0) echo "survived" ;;
     124 | 137) echo "timeout" ;;
-    *) echo "killed" ;;
+    *)
+      if grep -rqs --include='*.log' '^TIME LIMIT: ' "$dir/test.log" "$dir/build"; then
+        echo "timeout"
+      else
+        echo "killed"
+      fi
+      ;;
   esac
 }
 

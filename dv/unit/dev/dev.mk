@@ -15,7 +15,7 @@ UNIT_DEV_DEPS := $(UNIT_DEV_SOURCES) dv/tb/fy_dev_cfg.svh dv/tb/fy_device.svh \
 
 $(UNIT_DEV_BIN): $(UNIT_DEV_DEPS)
 	@mkdir -p $(UNIT_DEV_DIR)/obj
-	$(VERILATOR) --binary --timing --assert --timescale 1ps/100fs \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --assert --timescale 1ps/100fs \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_DEV_DIR)/obj --top-module fy_dev_unit_tb \
 	  +incdir+rtl/common +incdir+dv/tb +incdir+dv/unit/dev $(UNIT_DEV_SOURCES)
 
@@ -23,7 +23,7 @@ $(UNIT_DEV_BIN): $(UNIT_DEV_DEPS)
 # so the error limit is lifted and the verdict is the summary line.
 unit-dev: $(UNIT_DEV_BIN)
 	@log=$(UNIT_DEV_DIR)/unit-dev.log; \
-	$(UNIT_DEV_BIN) +verilator+error+limit+1000000 +verilator+seed+1 > $$log 2>&1; code=$$?; \
+	$(UNIT_RUN_LIMIT) $(UNIT_DEV_BIN) +verilator+error+limit+1000000 +verilator+seed+1 > $$log 2>&1; code=$$?; \
 	grep -E '^FAIL' $$log || true; \
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log || echo "unit-dev: no summary line"; \
 	test $$code -eq 0 && grep -qE '^[0-9]+ passed, 0 failed$$' $$log

@@ -12,7 +12,7 @@ UNIT_FSW_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_s
 
 $(UNIT_FSW_BIN): $(UNIT_FSW_RTL) dv/unit/fsw/tb_fy_fsw.sv
 	@mkdir -p $(UNIT_FSW_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_FSW_DIR)/obj --top-module tb_fy_fsw \
 	  +incdir+rtl/common $(UNIT_FSW_RTL) dv/unit/fsw/tb_fy_fsw.sv
@@ -27,7 +27,7 @@ unit-fsw: $(UNIT_FSW_BIN)
 	@set -e; for run in $(foreach t,$(UNIT_FSW_TESTS),$(foreach s,$(UNIT_FSW_SEEDS),$(t):$(s))); do \
 	  set -- $$(echo $$run | tr ':' ' '); \
 	  log=$(UNIT_FSW_DIR)/$$1_$$2.log; \
-	  $(UNIT_FSW_BIN) +test=$$1 +seed=$$2 +verilator+seed+$$2 +verilator+rand+reset+2 > $$log 2>&1 \
+	  $(UNIT_RUN_LIMIT) $(UNIT_FSW_BIN) +test=$$1 +seed=$$2 +verilator+seed+$$2 +verilator+rand+reset+2 > $$log 2>&1 \
 	    || { tail -n 20 $$log; echo "unit-fsw $$1 seed $$2: FAIL"; exit 1; }; \
 	  grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-fsw $$1 seed $$2: FAIL"; exit 1; }; \
 	  grep 'overhead max' $$log; \

@@ -19,7 +19,7 @@ UNIT_MAPQ_PARAMS_small := -GDEPTH=8 -GRT_PORT=2
 
 $(UNIT_MAPQ_DIR)/%/Vtb_fy_mapq: $(UNIT_MAPQ_RTL) rtl/common/fy_assert.svh $(UNIT_MAPQ_TB)
 	@mkdir -p $(UNIT_MAPQ_DIR)/$*
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_MAPQ_DIR)/$* --top-module tb_fy_mapq $(UNIT_MAPQ_PARAMS_$*) \
 	  +incdir+rtl/common $(UNIT_MAPQ_RTL) $(UNIT_MAPQ_TB)
 
@@ -34,7 +34,7 @@ unit-mapq: $(UNIT_MAPQ_DIR)/p4/Vtb_fy_mapq $(UNIT_MAPQ_DIR)/p3rt/Vtb_fy_mapq \
 	  $(foreach s,$(UNIT_MAPQ_SEEDS),$(b):$(t):$(s)))); do \
 	  set -- $$(echo $$run | tr ':' ' '); \
 	  log=$(UNIT_MAPQ_DIR)/$$1_$$2_$$3.log; \
-	  if $(UNIT_MAPQ_DIR)/$$1/Vtb_fy_mapq +test=$$2 +verilator+seed+$$3 > $$log 2>&1 && \
+	  if $(UNIT_RUN_LIMIT) $(UNIT_MAPQ_DIR)/$$1/Vtb_fy_mapq +test=$$2 +verilator+seed+$$3 > $$log 2>&1 && \
 	     grep -q '^TEST PASSED' $$log; then \
 	    echo "unit-mapq $$1 $$2 seed $$3: PASS"; \
 	  else \

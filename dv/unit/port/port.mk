@@ -16,7 +16,7 @@ UNIT_PORT_DEFINES_ro := +define+TB_READ_ONLY
 
 $(UNIT_PORT_DIR)/obj_%/Vtb_fy_port: $(UNIT_PORT_RTL) rtl/common/fy_assert.svh dv/unit/port/tb_fy_port.sv
 	@mkdir -p $(UNIT_PORT_DIR)
-	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  $(UNIT_PORT_DEFINES_$*) --build-jobs $(JOBS) -Mdir $(UNIT_PORT_DIR)/obj_$* \
 	  --top-module tb_fy_port +incdir+rtl/common $(UNIT_PORT_RTL) dv/unit/port/tb_fy_port.sv
@@ -34,7 +34,7 @@ lint-port:
 unit-port: $(foreach v,$(UNIT_PORT_VARIANTS),$(UNIT_PORT_DIR)/obj_$(v)/Vtb_fy_port)
 	@set -e; for variant in $(UNIT_PORT_VARIANTS); do for seed in $(UNIT_PORT_SEEDS); do \
 	  log=$(UNIT_PORT_DIR)/$${variant}_seed$${seed}.log; \
-	  $(UNIT_PORT_DIR)/obj_$${variant}/Vtb_fy_port +seed=$$seed +verilator+seed+$$seed \
+	  $(UNIT_RUN_LIMIT) $(UNIT_PORT_DIR)/obj_$${variant}/Vtb_fy_port +seed=$$seed +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 > $$log 2>&1 \
 	    || { tail -n 20 $$log; echo "unit-port $$variant seed $$seed: FAIL"; exit 1; }; \
 	  grep -q '^TEST PASSED' $$log \

@@ -17,7 +17,7 @@ UNIT_QOS_PARAMS_p3rt := -GNUM_PORTS=3 -GRT_PORT=2
 
 $(UNIT_QOS_DIR)/%/Vtb_fy_qos: $(UNIT_QOS_RTL) rtl/common/fy_assert.svh $(UNIT_QOS_TB)
 	@mkdir -p $(UNIT_QOS_DIR)/$*
-	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_QOS_DIR)/$* --top-module tb_fy_qos $(UNIT_QOS_PARAMS_$*) \
 	  +incdir+rtl/common $(UNIT_QOS_RTL) $(UNIT_QOS_TB)
@@ -27,7 +27,7 @@ unit-qos: $(UNIT_QOS_DIR)/p4/Vtb_fy_qos $(UNIT_QOS_DIR)/p3rt/Vtb_fy_qos
 	  $(foreach t,$(UNIT_QOS_P4_TESTS),p4:$(t):1) $(foreach t,$(UNIT_QOS_P3RT_TESTS),p3rt:$(t):1); do \
 	  set -- $$(echo $$run | tr ':' ' '); \
 	  log=$(UNIT_QOS_DIR)/$$1_$$2_$$3.log; \
-	  if $(UNIT_QOS_DIR)/$$1/Vtb_fy_qos +test=$$2 +verilator+seed+$$3 > $$log 2>&1 && \
+	  if $(UNIT_RUN_LIMIT) $(UNIT_QOS_DIR)/$$1/Vtb_fy_qos +test=$$2 +verilator+seed+$$3 > $$log 2>&1 && \
 	     grep -q '^TEST PASSED' $$log; then \
 	    echo "unit-qos $$1 $$2 seed $$3: PASS"; \
 	  else \

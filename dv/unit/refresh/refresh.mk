@@ -11,7 +11,7 @@ UNIT_REFRESH_TESTS := postpone reset hold limit
 
 $(UNIT_REFRESH_BIN): $(UNIT_REFRESH_RTL) rtl/common/fy_assert.svh $(UNIT_REFRESH_TB)
 	@mkdir -p $(UNIT_REFRESH_DIR)/obj
-	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique \
 	  --build-jobs $(JOBS) -Mdir $(UNIT_REFRESH_DIR)/obj --top-module tb_fy_refresh \
 	  +incdir+rtl/common $(UNIT_REFRESH_RTL) $(UNIT_REFRESH_TB)
@@ -21,7 +21,7 @@ unit-refresh: $(UNIT_REFRESH_BIN)
 	  $(foreach t,$(UNIT_REFRESH_TESTS),$(t):1 $(t):2); do \
 	  set -- $$(echo $$run | tr ':' ' '); \
 	  log=$(UNIT_REFRESH_DIR)/$$1_$$2.log; \
-	  if $(UNIT_REFRESH_BIN) +test=$$1 +verilator+seed+$$2 > $$log 2>&1 && \
+	  if $(UNIT_RUN_LIMIT) $(UNIT_REFRESH_BIN) +test=$$1 +verilator+seed+$$2 > $$log 2>&1 && \
 	     grep -q '^TEST PASSED' $$log; then \
 	    echo "unit-refresh $$1 seed $$2: PASS"; \
 	  else \

@@ -11,7 +11,7 @@ UNIT_REGS_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_
 
 $(UNIT_REGS_DIR)/obj_%/Vtb_fy_regs: $(UNIT_REGS_RTL) dv/unit/regs/tb_fy_regs.sv
 	@mkdir -p $(UNIT_REGS_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ps/1ps --assert \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
 	  +define+TB_NUM_PORTS=$* --build-jobs $(JOBS) -Mdir $(UNIT_REGS_DIR)/obj_$* \
 	  --top-module tb_fy_regs +incdir+rtl/common $(UNIT_REGS_RTL) dv/unit/regs/tb_fy_regs.sv
@@ -25,7 +25,7 @@ lint-regs:
 unit-regs: $(foreach n,$(UNIT_REGS_PORTS),$(UNIT_REGS_DIR)/obj_$(n)/Vtb_fy_regs)
 	@set -e; for ports in $(UNIT_REGS_PORTS); do for seed in $(UNIT_REGS_SEEDS); do \
 	  log=$(UNIT_REGS_DIR)/ports$${ports}_seed$${seed}.log; \
-	  $(UNIT_REGS_DIR)/obj_$${ports}/Vtb_fy_regs +seed=$$seed +verilator+seed+$$seed \
+	  $(UNIT_RUN_LIMIT) $(UNIT_REGS_DIR)/obj_$${ports}/Vtb_fy_regs +seed=$$seed +verilator+seed+$$seed \
 	    +verilator+rand+reset+2 > $$log 2>&1 \
 	    || { tail -n 20 $$log; echo "unit-regs ports $$ports seed $$seed: FAIL"; exit 1; }; \
 	  grep -q '^TEST PASSED' $$log \

@@ -17,7 +17,7 @@ UNIT_SCHED_RESET_OPEN_SEEDS ?= 1 2 3
 
 $(UNIT_SCHED_BIN): $(UNIT_SCHED_RTL) rtl/common/fy_assert.svh dv/unit/sched/tb_fy_sched.sv
 	@mkdir -p $(UNIT_SCHED_DIR)/obj
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-WIDTH --build-jobs $(JOBS) -Mdir $(UNIT_SCHED_DIR)/obj --top-module tb_fy_sched \
 	  +incdir+rtl/common $(UNIT_SCHED_RTL) dv/unit/sched/tb_fy_sched.sv
 
@@ -42,7 +42,7 @@ lint-sched:
 # The optional fourth argument tells runs of one test and seed apart.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2)$(4).log; \
-	$(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
+	$(UNIT_RUN_LIMIT) $(UNIT_SCHED_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) $(3) > $$log 2>&1 \
 	  || { tail -n 20 $$log; echo "unit-sched $(1)$(4) seed $(2): FAIL"; exit 1; }; \
 	grep -q '^TEST PASSED' $$log || { tail -n 20 $$log; echo "unit-sched $(1)$(4) seed $(2): FAIL"; exit 1; }; \
 	grep '^column commands' $$log; \
