@@ -1,14 +1,25 @@
 # COVERAGE
-# make coverage runs make test in its own build folder with every Verilator
-# bench built with coverage points, merges the data files of all runs and
-# reports line and branch coverage of rtl/ per unit. The test results count as
-# in make test, so a failed test fails the target too.
-COV_DIR := $(BUILD)/cov
+# With COVERAGE=1 every target builds in build/cov, every Verilator bench is
+# built with coverage points through dv/coverage/verilator-cov, and each run
+# writes its own data file. make test then starts from an empty data folder.
+# coverage-report merges the data files of the last such run and reports line
+# and branch coverage of rtl/ per unit and the hits of every cover point.
+# make coverage is make test COVERAGE=1 followed by coverage-report. The test
+# results count as in make test, so a failed test fails it too.
 COV_DAT_DIR := $(COV_DIR)/dat
 COV_FLAGS ?= --coverage-line --coverage-user
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_PLAN := doc/verification.rst
 COV_TEST_JOBS ?= $(TEST_JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
+
+ifeq ($(COVERAGE),1)
+VERILATOR := $(abspath dv/coverage/verilator-cov)
+export FY_COV_DAT_DIR := $(abspath $(COV_DAT_DIR))
+export FY_COV_BUILD := $(COV_DIR)
+export FY_COV_FLAGS := $(COV_FLAGS)
+test: coverage-data-reset
+endif
 
 # Bench folders that must have left data files, as name prefixes. Every bench
 # built for the run must have left one as well.
@@ -22,23 +33,24 @@ COV_TOP_RUNS := $(foreach e,$(TB_ENTRIES),$(foreach s,$(call TB_SEEDS,$(word 1,$
 	$(foreach e,$(TB_PERF_ENTRIES),tb-p4.test=$(word 1,$(subst :, ,$(e))).seed=$(word 2,$(subst :, ,$(e)))) \
 	$(foreach e,$(TB_PERF_P3RT_ENTRIES),tb-p3rt.test=$(word 1,$(subst :, ,$(e))).seed=$(word 2,$(subst :, ,$(e))))
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report coverage-data-reset
 
-coverage:
+coverage-data-reset:
 	@rm -rf $(COV_DAT_DIR)
 	@mkdir -p $(COV_DAT_DIR)
+
+coverage:
+	@mkdir -p $(COV_DIR)
 	@date +%s > $(COV_DIR)/start
-	@FY_COV_DAT_DIR=$(COV_DAT_DIR) FY_COV_BUILD=$(COV_DIR) FY_COV_FLAGS="$(COV_FLAGS)" \
-	  $(MAKE) --no-print-directory test BUILD=$(COV_DIR) TEST_JOBS=$(COV_TEST_JOBS) \
-	    VERILATOR=$(abspath dv/coverage/verilator-cov); \
+	@$(MAKE) --no-print-directory test COVERAGE=1 TEST_JOBS=$(COV_TEST_JOBS); \
 	status=$$?; \
 	echo "test run with coverage (s): $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) ))"; \
-	mkdir -p $(TEST_DIR); cp $(COV_DIR)/test/summary.txt $(TEST_DIR)/summary.txt 2>/dev/null; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
 # Merge and report only, from the data files of the last coverage run
 coverage-report:
+	@mkdir -p $(COV_DIR)
 	@printf '%s\n' $(COV_TOP_RUNS) > $(COV_DIR)/expected_runs.txt
 	@printf '%s\n' $(COV_UNIT_BENCHES) > $(COV_DIR)/expected_benches.txt
 	@ls $(COV_DAT_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no data files in $(COV_DAT_DIR)"; exit 1; }
@@ -47,5 +59,6 @@ coverage-report:
 	@rm -rf $(COV_DIR)/annotate
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	python3 dv/coverage/report.py --merged $(COV_DIR)/merged.dat --dat-dir $(COV_DAT_DIR) \
+	  --built-benches $(COV_DIR)/benches.txt --plan $(COV_PLAN) \
 	  --exclusions $(COV_EXCLUSIONS) --expected-runs $(COV_DIR)/expected_runs.txt \
 	  --expected-benches $(COV_DIR)/expected_benches.txt --out $(COV_DIR)/summary.txt

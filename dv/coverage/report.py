@@ -12,7 +12,8 @@ BRANCH_ARMS = {"if", "elsif", "else", "cond_then", "cond_else"}
 COVER_SOURCES = ("rtl/", "dv/tb/fy_tb_cover.svh")
 
 parser = argparse.ArgumentParser()
-for option in ("merged", "dat-dir", "exclusions", "expected-runs", "expected-benches", "out"):
+for option in ("merged", "dat-dir", "built-benches", "plan", "exclusions", "expected-runs",
+               "expected-benches", "out"):
     parser.add_argument("--" + option, required=True)
 args = parser.parse_args()
 errors = []
@@ -36,13 +37,25 @@ dat_files = [os.path.basename(f)[:-4] for f in glob.glob(os.path.join(args.dat_d
 for run in open(args.expected_runs).read().split():
     if run not in dat_files and not any(f.startswith(run + ".") for f in dat_files):
         errors.append(f"missing coverage file of {run}")
-built = open(os.path.join(args.dat_dir, "benches.txt")).read().split()
+built = open(args.built_benches).read().split() if os.path.exists(args.built_benches) else []
+if not built:
+    errors.append(f"no built benches listed in {args.built_benches}")
 for bench in set(built):
     if not any(f == bench or f.startswith(bench + ".") for f in dat_files):
         errors.append(f"bench {bench} was built but left no coverage file")
 for prefix in open(args.expected_benches).read().split():
     if not any(f.startswith(prefix) for f in dat_files):
         errors.append(f"no coverage file from a bench named {prefix}*")
+
+# PLAN
+# Cover point names of the test plan, up to its Coverage chapter. A name
+# without a module, such as c_second_hit_used, stands for the point of that
+# name in whichever module has it.
+plan_text = open(args.plan).read().split("\nCoverage\n========")[0]
+plan_points = sorted(set(re.findall(r"``((?:[a-z]\w*\.)?(?:c|cg|cp|x)_[a-z0-9_]+(?:\.[a-z]\w*)?)``",
+                                    plan_text)))
+if not plan_points:
+    errors.append(f"no cover points found in the test plan {args.plan}")
 
 # EXCLUSIONS
 # Each line is: path | text that occurs on exactly one line of it | reason
@@ -79,16 +92,19 @@ for number, text in enumerate(open(args.merged, encoding="latin-1"), 1):
         continue
     name = fields.get("h", "") if fields["t"] == "covergroup" else fields.get("o", "")
     key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], name)
-    entry = points.setdefault(key, [0, fields.get("S", fields["l"])])
+    entry = points.setdefault(key, [0, fields.get("S", fields["l"]), set()])
     entry[0] += int(match.group(2))
+    # Name parts a plan entry can be matched on
+    entry[2].update(fields.get("h", "").split("."))
+    entry[2].update((fields.get("page", "").split("/")[-1], fields.get("o", "")))
 
 lines = {u: {} for u in UNITS}
 branches = {u: [0, 0] for u in UNITS}
 covers = []
 skipped = 0
-for (path, line, _, kind, comment), (count, spans) in sorted(points.items()):
+for (path, line, _, kind, comment), (count, spans, parts) in sorted(points.items()):
     if kind in ("user", "covergroup"):
-        covers.append((path, line, comment, count))
+        covers.append((path, line, comment, count, parts))
         continue
     if not path.startswith("rtl/"):
         continue
@@ -138,12 +154,23 @@ if min(figures) < TARGET:
 rows.append(f"points excluded: {skipped}")
 rows.append("")
 rows.append("cover point                                             hits")
-for path, line, name, count in covers:
+for path, line, name, count, _ in covers:
     rows.append(f"{path}:{line} {name:48} {count}")
     if count == 0:
         errors.append(f"cover point {name} ({path}:{line}) not hit")
 if not covers:
     errors.append("no cover points in the data")
+rows.append("")
+rows.append("test plan cover point                         points   hit")
+for plan_name in plan_points:
+    wanted = set(plan_name.split("."))
+    found = [count for _, _, _, count, parts in covers if wanted <= parts]
+    hit = sum(1 for count in found if count > 0)
+    rows.append(f"{plan_name:46} {len(found):6} {hit:5}")
+    if not found:
+        errors.append(f"test plan cover point {plan_name} has no point in the data")
+    elif hit < len(found):
+        errors.append(f"test plan cover point {plan_name}: {len(found) - hit} of {len(found)} not hit")
 
 with open(args.out, "w") as out:
     out.write("\n".join(rows + [f"ERROR {e}" for e in errors]) + "\n")
