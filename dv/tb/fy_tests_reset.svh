@@ -515,12 +515,19 @@ endclass
 // Ports 0 to 2 flood channel 0 with writes as in the loaded switch test,
 // which keeps the write queue past WR_HIGH. The last port keeps urgent reads
 // on the bank the refresh order visits next and the two after it, on rows
-// that miss, so the refresh of that bank waits until eight are owed. The
-// switch is requested once the device model counts eight owed.
+// that miss, so the refresh of that bank waits until eight are owed.
+// The switch is requested half a refresh interval before the device model
+// counts eight owed. An urgent refresh is served within a few cycles, so a
+// request made once eight are owed would only reach the controller after
+// that refresh. Half an interval ahead, the eighth comes due while the
+// switch stops admission and before it settles the credit.
 class fy_test_switch_reflimit extends fy_test_switch_loaded;
   bit drain;
   int unsigned read_rows = 4;
   longint wait_limit = 400000;  // cclk cycles to reach the limit
+  real request_lead = 0.5;  // refresh intervals
+  real owed_in_switch;  // most owed from the request to SRE
+  bit watching;
 
   function new(fy_tb_env env, bit drain);
     super.new(env);
@@ -563,6 +570,26 @@ class fy_test_switch_reflimit extends fy_test_switch_loaded;
     join_none
   endtask
 
+  // Most refreshes owed on channel 0 from now to the next SRE
+  task watch_owed();
+    int sre_seen;
+    sre_seen = mon.sre_cycles[0].size();
+    owed_in_switch = env.device[0].refresh_owed;
+    watching = 1;
+    fork
+      begin
+        while (watching && mon.sre_cycles[0].size() == sre_seen) begin
+          @(posedge env.clk_vif.cclk);
+          #1;
+          if (env.device[0].refresh_owed > owed_in_switch) begin
+            owed_in_switch = env.device[0].refresh_owed;
+          end
+        end
+        watching = 0;
+      end
+    join_none
+  endtask
+
   virtual task body();
     int target;
     int unsigned w_beats;
@@ -599,7 +626,7 @@ class fy_test_switch_reflimit extends fy_test_switch_loaded;
     for (int port = 0; port < env.num_ports - 1; port++) flood(port);
     urgent_reader(env.num_ports - 1);
 
-    // Wait for eight owed with the write backlog past WR_HIGH
+    // Wait until eight are nearly owed with the write backlog past WR_HIGH
     waited  = 0;
     w_beats = 0;
     while (waited < wait_limit) begin
@@ -615,22 +642,25 @@ class fy_test_switch_reflimit extends fy_test_switch_loaded;
       end
       flood_txns = open_txns;
       w_beats = flood_beats_done + w_beats - (env.device[0].n_wr - wr_before);
-      if (env.device[0].refresh_owed >= 8.0 && w_beats >= 48) break;
+      if (env.device[0].refresh_owed >= 8.0 - request_lead && w_beats >= 48) break;
       wait_cycles(4);
       waited += 4;
     end
     owed_at_request = env.device[0].refresh_owed;
     owed_max = env.device[0].refresh_owed_max;
     seen = mon.done_records.size();
+    watch_owed();
     switch_to(target, 1);
+    watching = 0;
     for (int k = 0; k < 400 && mon.done_records.size() == seen; k++) #100ns;
 
     $display(
-        "FIGURE switch-reflimit-%s: refresh owed on channel 0 %0.2f when the stimulus began, %0.2f at the switch request %0d cycles later, most before it %0.2f (limit 8), write beats taken and not yet written %0d (WR_HIGH 32)",
-        mode, owed_at_start, owed_at_request, waited, owed_max, w_beats);
-    if (owed_max < 8.0) begin
+        "FIGURE switch-reflimit-%s: refresh owed on channel 0 %0.2f when the stimulus began, %0.2f at the switch request %0d cycles later, most before it %0.2f, most from the request to SRE %0.2f (limit 8), write beats taken and not yet written %0d (WR_HIGH 32)",
+        mode, owed_at_start, owed_at_request, waited, owed_max, owed_in_switch, w_beats);
+    if (owed_in_switch < 8.0) begin
       fy_tb_log::error("switch-reflimit", $sformatf(
-                       "refresh owed reached only %0.2f of 8 before the switch request", owed_max));
+                       "refresh owed reached only %0.2f of 8 from the switch request to SRE",
+                       owed_in_switch));
     end
     if (w_beats < 48) begin
       fy_tb_log::error("switch-reflimit", $sformatf(
