@@ -95,8 +95,9 @@ for number, text in enumerate(open(args.merged, encoding="latin-1"), 1):
     entry = points.setdefault(key, [0, fields.get("S", fields["l"]), set()])
     entry[0] += int(match.group(2))
     # Name parts a plan entry can be matched on
-    entry[2].update(fields.get("h", "").split("."))
-    entry[2].update((fields.get("page", "").split("/")[-1], fields.get("o", "")))
+    entry[2].update(re.sub(r"\[\d+\]", "", part) for part in fields.get("h", "").split("."))
+    module = re.sub(r"__\w+$", "", fields.get("page", "").split("/")[-1])
+    entry[2].update((module, os.path.basename(fields["f"]).split(".")[0], fields.get("o", "")))
 
 lines = {u: {} for u in UNITS}
 branches = {u: [0, 0] for u in UNITS}
