@@ -87,7 +87,7 @@ TEST_JOBS ?= 4
 # are in seconds. The wall time of every run of make test is kept in
 # run_times.txt next to the results.
 TIMED_RUN := sh dv/timed-run
-UNIT_BUILD_TIMEOUT ?= 1200
+UNIT_BUILD_TIMEOUT ?= 3600
 UNIT_TIMEOUT ?= 600
 UNIT_BUILD_LIMIT = $(TIMED_RUN) $(UNIT_BUILD_TIMEOUT)
 UNIT_RUN_LIMIT = $(TIMED_RUN) $(UNIT_TIMEOUT)

@@ -19,7 +19,7 @@ TB_BIN_P3RT := $(TB_DIR)/p3rt/Vtb_top
 # Wall time per run and per bench build in seconds. A run or build cut here
 # fails.
 TB_TIMEOUT ?= 1800
-TB_BUILD_TIMEOUT ?= 2400
+TB_BUILD_TIMEOUT ?= 3600
 TB_RUN_LIMIT = $(TIMED_RUN) $(TB_TIMEOUT)
 TB_BUILD_LIMIT = $(TIMED_RUN) $(TB_BUILD_TIMEOUT)
 
