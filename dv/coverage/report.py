@@ -164,7 +164,8 @@ if not covers:
 rows.append("")
 rows.append("test plan cover point                         points   hit")
 for plan_name in plan_points:
-    wanted = set(plan_name.split("."))
+    # Covergroup data leaves out generate block labels such as g_cover_port
+    wanted = {part for part in plan_name.split(".") if not part.startswith("g_")}
     found = [count for _, _, _, count, parts in covers if wanted <= parts]
     hit = sum(1 for count in found if count > 0)
     rows.append(f"{plan_name:46} {len(found):6} {hit:5}")
