@@ -220,20 +220,77 @@ beat of a burst, so a burst refused from its first beat also hits it. A burst
 stays inside one page, so a refusal after an allowed beat needs the regions
 to change during the burst.
 
+``top-switch-reflimit-hold`` and ``top-switch-reflimit-drain`` request the
+switch half a refresh interval before the device model counts eight
+refreshes owed. An urgent refresh is served within a few cycles, so a switch
+requested once eight are owed reaches the controller after that refresh.
+``c_switch_ref_limit_wr_high`` needs the eighth to come due while the switch
+stops admission, before it settles the credit, and both tests fail unless
+eight were owed between the request and SRE.
+
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the
 tests named, and only the line and branch figures show that the code ran.
 
+Test runs
+=========
+
+Every bench build and every bench run of ``make test`` goes through
+``dv/timed-run``, which stops the command at a wall-time limit. A build or
+run stopped there fails its test and leaves a line beginning with
+``TIME LIMIT`` in its log, so a stall is listed like any other failure
+instead of holding CI until its own limit. The mutant runner counts such a
+stop as a time-out, never as a kill. ``make test`` writes the wall time and
+exit code of every run to ``run_times.txt`` beside its results.
+
+The limits are make variables, in seconds. They were set from one coverage
+run on an 8-core machine shared with other builds, with a load average
+between 20 and 40, where coverage builds ran up to ten times slower than
+alone. Coverage builds are also slower than plain ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Applies to
+     - Limit (s)
+     - Longest measured (s)
+   * - ``UNIT_BUILD_TIMEOUT``
+     - every unit bench build
+     - 3,600
+     - 1,653 (``unit-fsw``)
+   * - ``UNIT_TIMEOUT``
+     - every unit bench run and testbench self-test run
+     - 600
+     - 31 (``unit-port``)
+   * - ``TB_BUILD_TIMEOUT``
+     - every top-level bench build
+     - 3,600
+     - 1,702 (P4)
+   * - ``TB_TIMEOUT``
+     - every top-level run
+     - 1,800
+     - 198 (``top-p3rt-share``)
+
+In that run three unit bench builds were cut at the earlier build limit of
+1,200 s, which is why the limit is now 3,600 s.
+
 Coverage
 ========
 
-``make coverage`` runs the whole of ``make test`` in ``build/cov``, with
-every Verilator bench built with ``--coverage-line --coverage-user``. The
-unit benches and the top-level benches of both variants each write one data
-file per run, ``verilator_coverage`` merges them, and
-``dv/coverage/report.py`` prints the figures of ``rtl/`` per unit and in
-total. The testbench's own code is left out. The test results count as in
-``make test``, so a failed test fails the target as well.
+Coverage is collected from the test runs themselves. With ``COVERAGE=1``
+every target builds under ``build/cov``, and every Verilator bench is built
+with ``--coverage-line --coverage-user``. The unit benches and the top-level
+benches of both variants each write one data file per run to
+``build/cov/dat``, which ``make test`` empties when it starts.
+``make coverage-report`` merges the data files with ``verilator_coverage``,
+and ``dv/coverage/report.py`` writes the figures of ``rtl/`` per unit and in
+total to ``build/cov/summary.txt``. The testbench's own code is left out.
+
+``make coverage`` is ``make test COVERAGE=1`` followed by
+``make coverage-report``. CI runs ``make lint test elab COVERAGE=1`` and then
+``make coverage-report``, so the suite runs once. The test results count as
+in ``make test``, so a failed test fails ``make coverage`` as well.
 
 A bench built for coverage is run through a short script that
 ``dv/coverage/verilator-cov`` writes next to the executable. It names the data
@@ -261,10 +318,12 @@ Expression coverage (``--coverage-expr``) and FSM coverage are not counted.
 
 The target is 90% of lines and 90% of branches in every unit and in total,
 and a hit for every cover point. The report fails on a unit or the total
-below target, on a cover point with no hit, on a top-level run that left no
+below target, on a cover point with no hit, on a cover point named in the
+test plan that has no point in the data, on a top-level run that left no
 data file (tests listed in ``KNOWN_FAILS`` excepted, because a failed run
 writes none), on a bench that was built but left none, and on a line of the
-merged data that it cannot parse. ``build/cov/annotate`` holds the sources
+merged data that it cannot parse. A covergroup entry of the plan, such as
+``cg_switch.x_pair_mode``, needs a hit in every one of its bins. ``build/cov/annotate`` holds the sources
 with every point that has no hit marked, and ``build/cov/coverage.info`` the
 same data in lcov format.
 
@@ -282,7 +341,91 @@ the report.
 Results
 -------
 
-No run of ``make coverage`` has finished yet, so no figures are given here.
+The figures below were measured by ``make coverage-report`` on the data of
+one pass of every test with ``COVERAGE=1``. The pass was started as
+``make coverage JOBS=2 COV_TEST_JOBS=4``. Three unit bench builds of it
+(``unit-fsw``, ``unit-regs`` and ``unit-mapq``) were cut at the earlier build
+limit of 1,200 s, so those units and the top-level tests were then run with
+``make unit-tests`` and ``make top-tests`` into the same data folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit / total
+     - Lines (%)
+     - Branches hit / total
+     - Branches (%)
+   * - port
+     - 364 / 364
+     - 100.0
+     - 158 / 159
+     - 99.4
+   * - qos
+     - 150 / 151
+     - 99.3
+     - 32 / 34
+     - 94.1
+   * - mapq
+     - 177 / 177
+     - 100.0
+     - 41 / 42
+     - 97.6
+   * - sched
+     - 620 / 620
+     - 100.0
+     - 156 / 157
+     - 99.4
+   * - refresh
+     - 55 / 57
+     - 96.5
+     - 20 / 20
+     - 100.0
+   * - rdret
+     - 79 / 79
+     - 100.0
+     - 30 / 30
+     - 100.0
+   * - fsw
+     - 482 / 489
+     - 98.6
+     - 195 / 203
+     - 96.1
+   * - regs
+     - 369 / 371
+     - 99.5
+     - 144 / 146
+     - 98.6
+   * - common
+     - 102 / 102
+     - 100.0
+     - 30 / 30
+     - 100.0
+   * - core and top
+     - 25 / 25
+     - 100.0
+     - 2 / 2
+     - 100.0
+   * - total
+     - 2,423 / 2,435
+     - 99.5
+     - 808 / 823
+     - 98.2
+
+Every cover point of the test plan was hit, ``c_switch_ref_limit_wr_high``
+30 times. Every unit and the total meet the target. The target still failed,
+for two reasons outside coverage:
+
+- ``top-reset-apb`` fails on the reset value of WATERMARK, which now holds
+  DRAIN_MIN and DRAIN_CYCLES as well, so its run stops and leaves no data
+  file.
+- ``unit-regs`` fails its register checks on the same register in every
+  run. Its figures above include all six runs of both port counts, which
+  were run directly after the first failure had stopped the target.
+
+Note that ``--coverage-line`` puts no point on a continuous assignment, so
+the line counts cover procedural code only. The core and top-level modules
+are mostly such wiring, which is why they count 25 lines.
 
 Cost of coverage
 ----------------
@@ -313,10 +456,13 @@ figures are only a guide.
      - 33.4 (33.1)
 
 The runs cost about 5% more CPU time and the build about 18% more, which is
-small beside a second run of the suite. ``make coverage`` therefore runs the
-whole of ``make test`` on coverage builds instead of rerunning a subset, and
-copies its test summary to ``build/test/summary.txt``, so CI can run
-``make coverage`` in place of ``make test``.
+small beside a second run of the suite. CI therefore runs its tests on
+coverage builds and reports coverage from those runs.
+
+In the pass of the results above, on a machine with a load average between
+20 and 40, the coverage builds of the P4 and P3RT benches took 1,702 s and
+1,696 s side by side, the top-level tests took 984 s four at a time, and
+``make coverage-report`` took 5 s over 309 data files.
 
 Formal proofs
 =============
