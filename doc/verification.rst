@@ -346,7 +346,8 @@ one pass of every test with ``COVERAGE=1``. The pass was started as
 ``make coverage JOBS=2 COV_TEST_JOBS=4``. Three unit bench builds of it
 (``unit-fsw``, ``unit-regs`` and ``unit-mapq``) were cut at the earlier build
 limit of 1,200 s, so those units and the top-level tests were then run with
-``make unit-tests`` and ``make top-tests`` into the same data folder.
+``make unit-fsw``, ``make unit-tests`` and ``make top-tests`` into the same
+data folder.
 
 .. list-table::
    :header-rows: 1
