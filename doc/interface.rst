@@ -492,26 +492,81 @@ refresh intervals that the programmed waits can span, each at the set point
 where its waits run::
 
    L  = max(-8, min(REFCFG.SETTLE, 6 - Na - Nb))
-   Na = ceil((W[a] + tRP[a] + sum_before(tMRW[a] + tMRD[a] + delay + 4) + 48) / tREFIpb[a])
-   Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay + 4) + 48) / tREFIpb[b])
+   Na = ceil((W[a] + tRP[a] + sum_before(tMRW[a] + tMRD[a] + delay) + 3) / tREFIpb[a])
+   Nb = ceil((tXSR[b] + sum_after(tMRW[b] + tMRD[b] + delay) + 3) / tREFIpb[b])
 
-``W[a]`` is the longest of tRFCab, tRFCpb, tRAS and tWR at a, because the
-last refresh of the settle or the last column command before it can hold
-back the PREAB. The sums run over the valid entries of the copied MRW table
-of b without and with the AFTER flag. A tREFIpb of 0 counts as 1. The constants 4 and
-48 cover the cycles of the sequence itself. tSR and the PHY and clock
-generator handshakes fall in self-refresh, where no interval is counted, and
-the partial interval at SRE counts as one. A self-refresh entry uses the same
-rule with a and b both the active set point and no MRW entries.
+``W[a]`` is the longest of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP
+at a. The last refresh of the settle, the last column command or the PDX
+that ended a power-down can hold back the PREAB or the SRE by that much. The
+sums run over the valid entries of the copied MRW table of b without and with
+the AFTER flag. As in the timing rules, a wait of 0 counts as 1, and so does
+a tREFIpb of 0. tSR and the PHY and clock generator handshakes fall in
+self-refresh, where no interval is counted, and the partial interval at SRE
+counts as one. A self-refresh entry uses the same rule with a and b both the
+active set point and no MRW entries.
+
+The constant 3 is the number of cycles per phase that the sequence takes
+beyond its programmed waits, and no cycles are added per MRW entry. We count
+them from the sequencer states with the handshake latencies that this
+specification already assumes: a channel takes an injected command in the
+cycle in which its last wait ends, the refresh unit reports the level in the
+cycle in which the credit reaches it, and the scheduler sees the refresh
+request one cycle after the refresh unit raises it. A wait of ``t`` after a
+command ends in the cycle that may issue the next one, so that cycle belongs
+to the wait. Every sequencer state lasts at least one cycle.
+
+Before the clock change, the window runs from the cycle that ends the settle
+to the cycle of the SRE:
+
+- The cycle that ends the settle is the last one in which the scheduler can
+  issue a refresh of its own, because the injected PREAB blocks every other
+  command from the next cycle on. It counts 1.
+- The PREAB follows that cycle within ``W[a]``.
+- The first MRW follows the PREAB in the next cycle, with no wait, and counts
+  1.
+- Each later MRW follows the one before by the longer of tMRW and its delay
+  plus one cycle, which is at most ``tMRW + delay``.
+- The SRE follows the last MRW by the longer of tMRD and its delay plus one
+  cycle, and the PREAB by at least tRP.
+
+This gives 2 cycles. After the clock change, the window runs from the cycle
+of the SRX to the first cycle in which a refresh can be issued:
+
+- The cycle of the SRX counts 1.
+- The first MRW follows the SRX by tXSR, and each later one follows as above.
+- Admission opens, and the refresh hold ends, in the last cycle of the last
+  entry's delay, or in the cycle of the SRX when there is no entry.
+- The refresh unit drops the hold in the next cycle, and the scheduler sees
+  the refresh request one cycle later, so a refresh can be issued 2 cycles
+  after admission opens. tMRD after the last MRW is part of the sum.
+
+This gives 3 cycles, which is also taken for the window before the clock
+change. The sequencer checks both windows in simulation against the cycles
+it counts from the settle to the SRE and from the SRX to the refresh.
 
 A switch is supported when ``Na + Nb`` is 14 or less. The credit of a channel
 is then at most 7 when admission opens, so no more than eight refreshes are
-owed at any time during or after the switch. A switch beyond that bound still
-runs with L = -8, and the owed count can then pass eight. The registers
-limit tXSR against tREFIpb of the same timing table (see Registers), but the
-bound itself, with the MRW delays and the sum that combines the timing table
-of one set point with the MRW table of another, is not checked and is left
-to software.
+owed at any time during or after the switch.
+
+A switch beyond that bound is refused. The block computes ``Na`` and ``Nb``
+after it has copied the target's tables, from the active timing table and the
+target's timing and MRW tables, and before admission stops. A refused switch
+issues no command and changes neither the set point, nor the clock, nor the
+PHY request. It raises ``INT_STATUS.SWITCH_REFUSED``, which is enabled by bit
+4 of ``INT_ENABLE`` and cleared by writing 1 to it, and sets
+``STATUS.SWITCH_REFUSED``. ``STATUS.SWITCH_REFUSED`` stays set until the next
+switch passes that check, and a reset of the controller also clears it. A
+command to the active set point copies no table and leaves the bit as it is,
+and so does a self-refresh entry, which is not refused. A refused switch
+raises no ``SWITCH_DONE``. A step-down of the error policy is checked in the
+same way and reports a refusal with the same two bits. The step-down is then
+dropped, and the next window over the error threshold requests it again.
+
+Software can avoid a refusal by keeping every pair of set points it switches
+between within the bound. The registers refuse a tXSR or tREFIpb write after
+which a timing table has ``tXSR + 3`` greater than 7 times tREFIpb (see
+Registers), which keeps ``Nb`` of a switch with no MRW entry after the clock
+change at 7 or less.
 
 Settling ends when both channels have reached L. From then until admission
 opens, no refresh is pulled in and a postponed one is issued only when its
@@ -796,8 +851,8 @@ the register as it was:
 
 - a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
 - a write to tXSR or tREFIpb of a timing table after which that table has
-  tXSR + 16 greater than 7 times tREFIpb. A tREFIpb below 3 is therefore
-  always refused.
+  tXSR + 3 greater than 7 times tREFIpb, with a tXSR of 0 taken as 1. A
+  tREFIpb of 0 is therefore always refused.
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
