@@ -19,6 +19,7 @@ package fy_tb_pkg;
   `include "fy_tests_p3rt.svh"
   `include "fy_tests_share.svh"
   `include "fy_tests_reset_edge.svh"
+  `include "fy_tests_switch_bound.svh"
   `include "fy_tests_stress.svh"
   `include "fy_tests_refresh.svh"
 endpackage

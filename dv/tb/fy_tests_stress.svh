@@ -7,7 +7,9 @@
 // reads status and counters over APB. The scoreboard compares every read
 // beat and the device model checks every timing rule and refresh deadline.
 // A drawn table whose waits would make some switch span more than the 14
-// refresh intervals the settle rule supports is cut down, tXSR first.
+// refresh intervals the settle rule supports is cut down, tXSR first. A few
+// switches are made past that bound on purpose, by a target MRW table with
+// long delays for that one request, and must be refused.
 //
 // Traffic kinds per port:
 //   pool   random bursts of every type over the shared pages,
@@ -78,6 +80,10 @@ class fy_test_stress extends fy_test_feature;
   int unsigned n_sweep;
   int unsigned n_reprogram;
   int unsigned n_wm_checked;
+  int unsigned n_wm_refused;
+  int unsigned n_refused_tried;
+  bit refused_forced;
+  fy_switch_refusal refusal;
   fy_axi_txn hot_reads[$];
 
   function new(fy_tb_env env);
@@ -105,6 +111,9 @@ class fy_test_stress extends fy_test_feature;
     n_sweep = 0;
     n_reprogram = 0;
     n_wm_checked = 0;
+    n_wm_refused = 0;
+    n_refused_tried = 0;
+    refused_forced = 0;
     foreach (sp_left_at[sp]) sp_left_at[sp] = 0;
   endfunction
 
@@ -214,52 +223,50 @@ class fy_test_stress extends fy_test_feature;
   endfunction
 
   // SWITCH BOUND
-  // Refresh intervals that the programmed waits of a switch from a to b can
-  // span, by the settle rule of the specification. A self-refresh entry is
-  // a switch from a set point to itself with no MRW entries. Zero values
-  // count as one, which errs towards refusing a draw.
-  static function int unsigned nonzero(int unsigned v);
-    return (v == 0) ? 1 : v;
-  endfunction
-
-  static function int unsigned ceil_div(int unsigned n, int unsigned d);
-    return (n + d - 1) / d;
-  endfunction
-
-  function int unsigned switch_intervals(int a, int b);
-    timing_t ta;
-    timing_t tb;
-    int unsigned waits_a;
-    int unsigned waits_b;
-    logic [31:0] entry;
-    ta = env.dev_cfg.timing[a];
-    tb = env.dev_cfg.timing[b];
-    waits_a = nonzero(ta.t_rp) + 16;
-    waits_b = nonzero(tb.t_xsr) + 16;
-    if (a != b) begin
-      for (int k = 0; k < MRW_ENTRIES; k++) begin
-        entry = shadow.exists(REG_MRW_BASE + 12'(b * 'h40 + 4 * k)) ?
-            shadow[REG_MRW_BASE + 12'(b * 'h40 + 4 * k)] : '0;
-        if (!entry[31]) continue;
-        if (entry[30]) waits_b += nonzero(tb.t_mrw) + nonzero(tb.t_mrd) + entry[23:16] + 4;
-        else waits_a += nonzero(ta.t_mrw) + nonzero(ta.t_mrd) + entry[23:16] + 4;
-      end
+  // The MRW table of sp as last written.
+  function void shadow_mrw(int sp, output fy_mrw_words_t words);
+    logic [11:0] addr;
+    foreach (words[k]) begin
+      addr = REG_MRW_BASE + 12'(sp * 'h40 + 4 * k);
+      words[k] = shadow.exists(addr) ? shadow[addr] : '0;
     end
-    return ceil_div(waits_a, nonzero(ta.t_refipb)) + ceil_div(waits_b, nonzero(tb.t_refipb));
   endfunction
 
-  // The registers refuse a table with tXSR + 16 above 7 tREFIpb.
+  // A delay of 0 counts as 1 here, which errs towards cutting a draw down.
+  function int unsigned switch_intervals(int a, int b);
+    fy_mrw_words_t words;
+    if (a == b) return fy_switch_bound::self_refresh_span(env.dev_cfg.timing[a]);
+    shadow_mrw(b, words);
+    return fy_switch_bound::span(env.dev_cfg.timing[a], env.dev_cfg.timing[b], words);
+  endfunction
+
   static function bit table_legal(timing_t t);
-    return int'(t.t_xsr) + 16 <= 7 * int'(t.t_refipb);
+    return fy_switch_bound::table_legal(t);
+  endfunction
+
+  // The fields that give W their longest value, shortened by a quarter.
+  // tRAS stays at +min_tras.
+  function timing_t shorten_longest_wait(timing_t t);
+    int unsigned longest;
+    longest = fy_switch_bound::longest_wait(t);
+    if (t.t_rfcab == longest) t.t_rfcab = TIMER_W'(longest * 3 / 4);
+    if (t.t_rfcpb == longest) t.t_rfcpb = TIMER_W'(longest * 3 / 4);
+    if (t.t_pbr2pbr == longest) t.t_pbr2pbr = TIMER_W'(longest * 3 / 4);
+    if (t.t_ras == longest && longest * 3 / 4 >= min_tras) t.t_ras = TIMER_W'(longest * 3 / 4);
+    if (t.t_rtp == longest) t.t_rtp = TIMER_W'(longest * 3 / 4);
+    if (t.t_wr == longest) t.t_wr = TIMER_W'(longest * 3 / 4);
+    if (t.t_xp == longest) t.t_xp = TIMER_W'(longest * 3 / 4);
+    return t;
   endfunction
 
   // Worst pair of set points against the supported bound of 14. Only the
-  // table of sp is changed, tXSR first and then tRP, until every switch into
-  // and out of it and its own self-refresh entry is supported.
+  // table of sp is changed, tXSR first and then W and tRP, until every switch
+  // into and out of it and its own self-refresh entry is supported.
   function void keep_switches_supported(int sp);
     int unsigned worst;
     int into;
     timing_t t;
+    timing_t shorter;
     for (int round = 0; round < 64; round++) begin
       worst = 0;
       into = 1;
@@ -274,8 +281,10 @@ class fy_test_stress extends fy_test_feature;
         end
       end
       t = env.dev_cfg.timing[sp];
-      if (worst <= 14 && table_legal(t)) return;
+      if (worst <= fy_switch_bound::Supported && table_legal(t)) return;
+      shorter = shorten_longest_wait(t);
       if ((into || !table_legal(t)) && t.t_xsr > 1) t.t_xsr = TIMER_W'(t.t_xsr * 3 / 4);
+      else if (shorter != t) t = shorter;
       else if (t.t_rp > 1) t.t_rp = TIMER_W'(t.t_rp * 3 / 4);
       else if (t.t_xsr > 1) t.t_xsr = TIMER_W'(t.t_xsr * 3 / 4);
       else break;
@@ -405,14 +414,61 @@ class fy_test_stress extends fy_test_feature;
     fy_tb_log::info("init", $sformatf("initialized, STATUS %08h", value));
   endtask
 
-  // Scheduler, QoS and power registers. Watermarks keep WR_LOW below
-  // WR_HIGH and WR_HIGH within the queue.
+  // Watermarks keep WR_LOW below WR_HIGH, WR_HIGH within the queue less
+  // the largest RT_RESERVE drawn, and DRAIN_MIN within WR_HIGH - WR_LOW.
+  // One draw in eight, and the first of every run, breaks one of these
+  // rules or leaves a drain field at 0, and must be refused with the old
+  // value kept.
+  task random_watermark(bit force_refuse = 0);
+    logic [31:0] value;
+    int unsigned room;
+    int unsigned reserve;
+    int unsigned high;
+    int unsigned low;
+    int unsigned drain_min;
+    int unsigned drain_cycles;
+    bit refuse;
+    room = QUEUE_DEPTH - (env.read_only[2] ? 12 : 0);
+    high = fy_urand_range(1, room);
+    low = fy_urand_range(0, high - 1);
+    drain_min = fy_urand_range(1, high - low);
+    drain_cycles = fy_urand_range(1, 255);
+    refuse = force_refuse || $urandom % 8 == 0;
+    if (refuse) begin
+      reserve = shadow.exists(REG_PAGE) ? int'(shadow[REG_PAGE][13:8]) : 0;
+      case ($urandom % 5)
+        0: drain_min = 0;
+        1: drain_cycles = 0;
+        2: low = fy_urand_range(high, 63);
+        3: drain_min = fy_urand_range(high - low + 1, 63);
+        default: begin
+          high = fy_urand_range(QUEUE_DEPTH - reserve + 1, 63);
+          low = fy_urand_range(0, high - 1);
+          drain_min = fy_urand_range(1, high - low > 63 ? 63 : high - low);
+        end
+      endcase
+    end
+    value = {8'(drain_cycles), 2'b0, 6'(drain_min), 2'b0, 6'(low), 2'b0, 6'(high)};
+    if (!refuse) begin
+      write_reg(REG_WATERMARK, value);
+      return;
+    end
+    // Reset value: WR_HIGH 32, WR_LOW 8, DRAIN_MIN 8, DRAIN_CYCLES 64
+    if (!shadow.exists(REG_WATERMARK)) shadow[REG_WATERMARK] = 32'h4008_0820;
+    write_reg(REG_WATERMARK, value, 1);
+    env.reg_read(REG_WATERMARK, value);
+    n_wm_refused++;
+    if (value !== shadow[REG_WATERMARK]) begin
+      fy_tb_log::error("stress", $sformatf(
+                       "refused WATERMARK write changed it from %08h to %08h",
+                       shadow[REG_WATERMARK], value));
+    end
+  endtask
+
+  // Scheduler, QoS and power registers
   task random_global_registers();
     logic [31:0] value;
-    int unsigned high;
-    high  = fy_urand_range(1, QUEUE_DEPTH);
-    value = {18'h0, 6'(fy_urand_range(0, high - 1)), 2'b0, 6'(high)};
-    write_reg(REG_WATERMARK, value);
+    random_watermark();
     value = {
       16'(($urandom % 4 == 0) ? 0 : fy_urand_range(8, 1024)), 8'h0, 8'(fy_urand_range(0, 12))
     };
@@ -445,6 +501,7 @@ class fy_test_stress extends fy_test_feature;
     write_reg(REG_RT_PREFETCH, {16'(fy_urand_range(16, 3000)), 8'h0, 8'($urandom)});
     write_reg(REG_RT_LIMIT, 32'(($urandom % 8 == 0) ? fy_urand_range(0, 8) : fy_urand_range(9, 400
               )));
+    random_watermark(1);
     random_global_registers();
     for (int port = 0; port < env.num_ports; port++) random_port_registers(port);
   endtask
@@ -728,6 +785,7 @@ class fy_test_stress extends fy_test_feature;
 
   task check_switch_done();
     logic [31:0] value;
+    logic [31:0] status;
     time started;
     started = $time;
     do
@@ -738,7 +796,55 @@ class fy_test_stress extends fy_test_feature;
                        "INT_STATUS.SWITCH_DONE clear 5 us after the switch, INT_STATUS %08h", value
                        ));
     end
+    env.reg_read(REG_STATUS, status);
+    if ((status & fy_switch_refusal::StatusRefused) != 0) begin
+      fy_tb_log::error("stress", $sformatf("STATUS %08h with SWITCH_REFUSED after a legal switch",
+                                           status));
+    end
     clear_int(INT_SWITCH_DONE | INT_INIT_DONE);
+  endtask
+
+  // A switch past the bound. The MRW entries of the target other than its
+  // set point entry take the longest delay, all before or all after the
+  // clock change, whichever spans more, for this one request. The span is
+  // counted with a delay of 0 as 0, so the switch is past the bound by
+  // either reading of the rule. The table is written back afterwards.
+  task refused_switch_event();
+    int target;
+    fy_mrw_words_t words;
+    fy_mrw_words_t long_words[2];
+    int unsigned spans[2];
+    int side_used;
+    bit clean;
+    do target = $urandom % NUM_SP; while (target == expected_sp);
+    wait_cmd_free();
+    shadow_mrw(target, words);
+    for (int side = 0; side < 2; side++) begin
+      long_words[side] = words;
+      foreach (words[k]) begin
+        if (words[k][31] && words[k][7:0] == 8'(env.dev_cfg.fsp_mr_addr)) continue;
+        long_words[side][k] = {1'b1, 1'(side), 6'd0, 8'd255, 8'($urandom), 8'(8'h20 + k)};
+      end
+      spans[side] = fy_switch_bound::span(env.dev_cfg.timing[expected_sp],
+                                          env.dev_cfg.timing[target], long_words[side], 0);
+    end
+    side_used = spans[1] > spans[0];
+    if (spans[side_used] <= fy_switch_bound::Supported) begin
+      fy_tb_log::info("stress", $sformatf(
+                      "no MRW table takes SP%0d to SP%0d past the bound, %0d intervals at most",
+                      expected_sp, target, spans[side_used]));
+      return;
+    end
+    foreach (words[k]) begin
+      env.reg_write(REG_MRW_BASE + 12'(target * 'h40 + 4 * k), long_words[side_used][k]);
+    end
+    n_refused_tried++;
+    refusal.request("stress", expected_sp, target, 0, 0, 0, clean);
+    fy_tb_log::info("stress", $sformatf(
+                    "switch SP%0d to SP%0d spanning %0d intervals %s", expected_sp, target,
+                    spans[side_used], fy_switch_bound::pick(clean, "refused", "not refused cleanly")));
+    foreach (words[k]) env.reg_write(REG_MRW_BASE + 12'(target * 'h40 + 4 * k), words[k]);
+    clear_int(fy_switch_refusal::IntRefused);
   endtask
 
   task wait_devices(bit self_refresh, time limit, output bit reached);
@@ -884,8 +990,9 @@ class fy_test_stress extends fy_test_feature;
     if ((value & STATUS_INIT_DONE) == 0)
       fy_tb_log::error("stress", $sformatf("STATUS %08h without INIT_DONE", value));
     env.reg_read(REG_INT_STATUS, value);
-    if ((value & (INT_STEP_DOWN | INT_CMD_REFUSED)) != 0) begin
-      fy_tb_log::error("stress", $sformatf("INT_STATUS %08h with STEP_DOWN or CMD_REFUSED", value));
+    if ((value & (INT_STEP_DOWN | INT_CMD_REFUSED | fy_switch_refusal::IntRefused)) != 0) begin
+      fy_tb_log::error("stress", $sformatf(
+                       "INT_STATUS %08h with STEP_DOWN, CMD_REFUSED or SWITCH_REFUSED", value));
     end
     check_error_totals(0);
     holes = '{12'h04C, 12'h0FC, 12'h114, 12'h13C, 12'h554, 12'h6C0, 12'hFFC};
@@ -933,7 +1040,8 @@ class fy_test_stress extends fy_test_feature;
     EV_SNAPSHOT,
     EV_SWEEP,
     EV_ERROR,
-    EV_TABLE
+    EV_TABLE,
+    EV_REFUSED
   } event_e;
 
   task control();
@@ -959,16 +1067,20 @@ class fy_test_stress extends fy_test_feature;
         EV_ERROR,
         EV_ERROR,
         EV_ERROR,
-        EV_TABLE
+        EV_TABLE,
+        EV_REFUSED
     };
     control_running = 1;
     while (!traffic_done) begin
       #(fy_urand_range(300, 2500) * 1ns);
       if (traffic_done) break;
       // The first event is a switch, so every run has one. The credit case
-      // starts with its two recorded switches.
-      choice = (n_switch == 0 || (credit_case && n_switch < 2)) ? EV_SWITCH :
-          weighted[$urandom%weighted.size()];
+      // starts with its two recorded switches. A refused switch follows, so
+      // every run has one of those too.
+      if (n_switch == 0 || (credit_case && n_switch < 2)) choice = EV_SWITCH;
+      else if (!refused_forced) choice = EV_REFUSED;
+      else choice = weighted[$urandom%weighted.size()];
+      if (choice == EV_REFUSED) refused_forced = 1;
       fy_tb_log::info("stress", choice.name());
       case (choice)
         EV_SWITCH: switch_event();
@@ -982,6 +1094,7 @@ class fy_test_stress extends fy_test_feature;
         end
         EV_SWEEP: sweep_event();
         EV_ERROR: error_event();
+        EV_REFUSED: refused_switch_event();
         default: reprogram_event();
       endcase
     end
@@ -1086,6 +1199,8 @@ class fy_test_stress extends fy_test_feature;
     stress_bringup();
     start_monitor();
     start_power_watch();
+    refusal = new(env);
+    refusal.start();
     counter_check.measure_periods();
     configure();
     foreach (err_total_seen[ch]) begin
@@ -1145,8 +1260,10 @@ class fy_test_stress extends fy_test_feature;
            hot_beats
            ));
     figure("stress", $sformatf(
-           "events: switches %0d, self-refresh %0d, quiet %0d (channel entries %0d), QoS %0d, region moves %0d, snapshots %0d, sweeps %0d, table rewrites %0d, errors injected %0d, WM_TIMEOUT checks %0d",
+           "events: switches %0d, refused switches %0d of %0d, self-refresh %0d, quiet %0d (channel entries %0d), QoS %0d, region moves %0d, snapshots %0d, sweeps %0d, table rewrites %0d, errors injected %0d, WM_TIMEOUT checks %0d, refused WATERMARK writes %0d",
            n_switch,
+           refusal.n_refused,
+           n_refused_tried,
            n_self_refresh,
            n_quiet,
            n_quiet_entered,
@@ -1156,7 +1273,8 @@ class fy_test_stress extends fy_test_feature;
            n_sweep,
            n_reprogram,
            injected,
-           n_wm_checked
+           n_wm_checked,
+           n_wm_refused
            ));
     figure("stress", $sformatf(
            "reference model: %0d beats met two unordered writes, %0d of %0d explained beats needed two or more writes; SLVERR R %0d B %0d",

@@ -433,6 +433,247 @@ class fy_test_switch_clkstop extends fy_test_switch;
   endtask
 endclass
 
+// SWITCH BOUND
+// Refresh intervals that the programmed waits of a switch from set point a to
+// set point b can span, by the settle rule: Na before the clock change at a,
+// Nb after it at b. A self-refresh entry is a switch from a set point to
+// itself with an empty MRW table.
+typedef logic [31:0] fy_mrw_words_t[MRW_ENTRIES];
+
+class fy_switch_bound;
+  localparam int unsigned Supported = 14;  // largest Na + Nb
+  localparam int unsigned PhaseCycles = 3;
+  localparam int unsigned XsrIntervals = 7;  // tXSR + 3 against tREFIpb in the registers
+
+  static function int unsigned nonzero(int unsigned value);
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  static function int unsigned ceil_div(int unsigned n, int unsigned d);
+    return (n + d - 1) / d;
+  endfunction
+
+  // W, the longest wait that can hold back the PREAB or the SRE
+  static function int unsigned longest_wait(timing_t t);
+    int unsigned waits[7];
+    int unsigned longest;
+    waits = '{t.t_rfcab, t.t_rfcpb, t.t_pbr2pbr, t.t_ras, t.t_rtp, t.t_wr, t.t_xp};
+    longest = 1;
+    foreach (waits[k]) if (nonzero(waits[k]) > longest) longest = nonzero(waits[k]);
+    return longest;
+  endfunction
+
+  // A delay is a programmed wait too, but the rule does not say whether a
+  // delay of 0 counts as 1. Callers pick the reading that errs their way.
+  static function int unsigned mrw_cycles(timing_t t, fy_mrw_words_t words, bit after_change,
+                                          bit zero_delay_counts);
+    int unsigned sum;
+    int unsigned delay;
+    sum = 0;
+    foreach (words[k]) begin
+      if (!words[k][31] || words[k][30] != after_change) continue;
+      delay = words[k][23:16];
+      if (zero_delay_counts) delay = nonzero(delay);
+      sum += nonzero(t.t_mrw) + nonzero(t.t_mrd) + delay;
+    end
+    return sum;
+  endfunction
+
+  static function int unsigned intervals_before(timing_t ta, fy_mrw_words_t words_b,
+                                                bit zero_delay_counts = 1);
+    return ceil_div(longest_wait(ta) + nonzero(ta.t_rp) + mrw_cycles(ta, words_b, 0,
+                    zero_delay_counts) + PhaseCycles, nonzero(ta.t_refipb));
+  endfunction
+
+  static function int unsigned intervals_after(timing_t tb, fy_mrw_words_t words_b,
+                                               bit zero_delay_counts = 1);
+    return ceil_div(nonzero(tb.t_xsr) + mrw_cycles(tb, words_b, 1, zero_delay_counts) +
+                    PhaseCycles, nonzero(tb.t_refipb));
+  endfunction
+
+  static function int unsigned span(timing_t ta, timing_t tb, fy_mrw_words_t words_b,
+                                    bit zero_delay_counts = 1);
+    return intervals_before(ta, words_b, zero_delay_counts) +
+        intervals_after(tb, words_b, zero_delay_counts);
+  endfunction
+
+  static function int unsigned self_refresh_span(timing_t t);
+    fy_mrw_words_t none;
+    foreach (none[k]) none[k] = '0;
+    return span(t, t, none);
+  endfunction
+
+  // String by a condition. A ternary of two literals would pad the shorter
+  // one with spaces in a format.
+  static function string pick(bit condition, string if_set, string if_clear);
+    return condition ? if_set : if_clear;
+  endfunction
+
+  // The registers refuse a table with tXSR + 3 above 7 tREFIpb.
+  static function bit table_legal(timing_t t);
+    return nonzero(t.t_xsr) + PhaseCycles <= XsrIntervals * int'(t.t_refipb);
+  endfunction
+endclass
+
+// REFUSED SWITCH
+// Checks what a switch past the bound leaves behind: both refused bits, no
+// SWITCH_DONE, the set point, cclk and the PHY request unchanged, and no
+// MRW. With strict set, no PREAB, REFab or SRE either, which holds while
+// power-down and self-refresh are off. With traffic set, column commands
+// must go on after the refusal.
+class fy_switch_refusal;
+  localparam logic [11:0] RegIntStatus = 12'h00C;
+  localparam logic [31:0] StatusRefused = 32'h400;
+  localparam logic [31:0] IntSwitchDone = 32'h01;
+  localparam logic [31:0] IntRefused = 32'h10;
+
+  fy_tb_env env;
+  longint watch_cycles = 2000;  // cycles watched once the refusal is seen
+  int unsigned phy_requests;
+  int unsigned clock_changes;  // clock generator requests with stop low
+  int unsigned n_refused;
+
+  // Counts at the request
+  int from_sp;
+  int unsigned phy_before;
+  int unsigned clock_before;
+  int unsigned rate_before[NUM_CHANNELS];
+  int unsigned mrw_before[NUM_CHANNELS];
+  int unsigned preab_before[NUM_CHANNELS];
+  int unsigned refab_before[NUM_CHANNELS];
+  int unsigned sre_before[NUM_CHANNELS];
+  int unsigned columns_before;
+  time requested_at;
+
+  function new(fy_tb_env env);
+    this.env = env;
+    phy_requests = 0;
+    clock_changes = 0;
+    n_refused = 0;
+  endfunction
+
+  task start();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      automatic int c = ch;
+      fork
+        forever begin
+          @(posedge env.phy_vif[c].req);
+          phy_requests++;
+        end
+      join_none
+    end
+    fork
+      forever begin
+        @(posedge env.clk_vif.req);
+        if (env.clk_vif.stop !== 1'b1) clock_changes++;
+      end
+    join_none
+  endtask
+
+  function int unsigned columns();
+    int unsigned n;
+    n = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) n += env.device[ch].n_rd + env.device[ch].n_wr;
+    return n;
+  endfunction
+
+  // Clears both interrupt bits of a switch and records the counts.
+  task snapshot(int sp);
+    env.reg_write(RegIntStatus, IntSwitchDone | IntRefused);
+    from_sp = sp;
+    phy_before = phy_requests;
+    clock_before = clock_changes;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      rate_before[ch] = env.device[ch].n_rate_changes;
+      mrw_before[ch] = env.device[ch].n_mrw;
+      preab_before[ch] = env.device[ch].n_preab;
+      refab_before[ch] = env.device[ch].n_refab;
+      sre_before[ch] = env.device[ch].n_sre;
+    end
+    columns_before = columns();
+    requested_at = $time;
+  endtask
+
+  // Polls STATUS until SWITCH_REFUSED is set or the set point moves, then
+  // watches watch_cycles more.
+  task wait_outcome(time limit);
+    logic [31:0] status;
+    longint first_cycle;
+    time started;
+    started = $time;
+    do begin
+      #200ns;
+      env.reg_read(REG_STATUS, status);
+    end while ((status & StatusRefused) == 0 && int'(status[1:0]) == from_sp &&
+               $time - started < limit);
+    first_cycle = env.device[0].cycle;
+    started = $time;
+    while (env.device[0].cycle - first_cycle < watch_cycles && $time - started < 100us) #100ns;
+  endtask
+
+  task verify(string name, int target, bit strict, bit traffic, bit irq_enabled, output bit clean);
+    logic [31:0] status;
+    logic [31:0] int_status;
+    string what;
+    env.reg_read(REG_STATUS, status);
+    env.reg_read(RegIntStatus, int_status);
+    what = $sformatf("switch from SP%0d to SP%0d past the bound", from_sp, target);
+    clean = 0;
+    if ((status & StatusRefused) == 0) begin
+      fy_tb_log::error(name, $sformatf("%s: STATUS.SWITCH_REFUSED clear, STATUS %08h", what, status
+                       ));
+    end else if (int'(status[1:0]) != from_sp || env.clk_vif.cur_sp !== 2'(from_sp)) begin
+      fy_tb_log::error(name, $sformatf(
+                       "%s: STATUS.CUR_SP %0d, cclk at SP%0d", what, status[1:0], env.clk_vif.cur_sp
+                       ));
+    end else if ((status & (STATUS_SWITCH_BUSY | STATUS_CMD_PENDING)) != 0) begin
+      fy_tb_log::error(name, $sformatf("%s: STATUS %08h still busy", what, status));
+    end else if ((int_status & IntRefused) == 0 || (int_status & IntSwitchDone) != 0) begin
+      fy_tb_log::error(name, $sformatf("%s: INT_STATUS %08h", what, int_status));
+    end else if (irq_enabled && env.apb_vif.irq !== 1'b1) begin
+      fy_tb_log::error(name, $sformatf("%s: irq_o low with SWITCH_REFUSED enabled", what));
+    end else if (phy_requests != phy_before || clock_changes != clock_before) begin
+      fy_tb_log::error(name, $sformatf(
+                       "%s: %0d PHY requests and %0d clock changes", what,
+                       phy_requests - phy_before, clock_changes - clock_before));
+    end else begin
+      clean = 1;
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      fy_device dev;
+      dev = env.device[ch];
+      if (dev.n_rate_changes != rate_before[ch] || dev.n_mrw != mrw_before[ch] ||
+          (strict && (dev.n_preab != preab_before[ch] || dev.n_refab != refab_before[ch] ||
+                      dev.n_sre != sre_before[ch]))) begin
+        fy_tb_log::error(name, $sformatf(
+                         "%s: channel %0d saw %0d rate changes, %0d MRW, %0d PREAB, %0d REFab, %0d SRE",
+                         what, ch, dev.n_rate_changes - rate_before[ch], dev.n_mrw - mrw_before[ch],
+                         dev.n_preab - preab_before[ch], dev.n_refab - refab_before[ch],
+                         dev.n_sre - sre_before[ch]));
+        clean = 0;
+      end
+    end
+    if (traffic && columns() == columns_before) begin
+      fy_tb_log::error(name, $sformatf("%s: no RD or WR after the request", what));
+      clean = 0;
+    end
+    if (clean) n_refused++;
+    fy_tb_log::info(name, $sformatf(
+                    "%s: STATUS %08h, INT_STATUS %08h, irq_o %b, %0d column commands in the %0.1f us after the request",
+                    what, status, int_status, env.apb_vif.irq, columns() - columns_before,
+                    ($time - requested_at) / 1us));
+  endtask
+
+  // Software switch to target, which the bound must refuse.
+  task request(string name, int sp, int target, bit strict, bit traffic, bit irq_enabled,
+               output bit clean);
+    snapshot(sp);
+    env.reg_write(REG_CMD, {26'h0, 2'(target), 2'b00, CMD_OP_SWITCH});
+    wait_outcome(50us);
+    verify(name, target, strict, traffic, irq_enabled, clean);
+  endtask
+endclass
+
 // SWITCH TEST SELECTION
 function automatic fy_test fy_make_switch_test(string name, fy_tb_env env);
   fy_test_switch switch_test;
@@ -456,8 +697,9 @@ function automatic fy_test fy_make_switch_test(string name, fy_tb_env env);
       clkstop = new(env);
       return clkstop;
     end
-    "switch-refedge-hold", "switch-refedge-drain", "pd-idle-sp1", "pd-idle-sp2":
-    return fy_make_refresh_test(name, env);
+    "switch-refedge-hold", "switch-refedge-drain", "switch-refused":
+    return fy_make_switch_bound_test(name, env);
+    "pd-idle-sp1", "pd-idle-sp2": return fy_make_refresh_test(name, env);
     default: return fy_make_reset_test(name, env);
   endcase
 endfunction
