@@ -2,14 +2,16 @@
 // The programmed waits of one switch span exactly 14 refresh intervals by
 // the settle rule, and the credit of channel 0 is at its postpone limit when
 // the switch is requested. Hold mode switches from SP0 to SP2 with
-// REFCFG.SETTLE at +6, drain mode from SP0 to SP1 with SETTLE at -8. After a
-// legal switch back to SP0, one MRW delay of the target table grows by a
-// cycle, which takes the same switch to 15 intervals, and that request, made
-// under the same load, must be refused. A legal switch to the third set
-// point then clears STATUS.SWITCH_REFUSED. The device models check every
-// refresh deadline and the postpone limit in absolute time throughout.
-// Before the first switch, writes just outside the legal ranges of SETTLE
-// and of the timing table must be refused.
+// REFCFG.SETTLE at +6, drain mode from SP0 to SP1 with SETTLE at -8. The
+// same switch is first requested with one MRW delay a cycle longer, which
+// takes it to 15 intervals, under the same load, and must be refused. The
+// refused request comes first because a completed switch counts its partial
+// interval at SRE as a whole one, after which the device model no longer
+// sees a full eight owed. The switch at the bound then passes and clears
+// STATUS.SWITCH_REFUSED. The device models check every refresh deadline and
+// the postpone limit in absolute time throughout. Before the first request,
+// writes just outside the legal ranges of SETTLE and of the timing table
+// must be refused.
 class fy_test_switch_refedge extends fy_test_switch_reflimit;
   localparam logic [31:0] MrwValid = 32'h8000_0000;
   localparam logic [31:0] MrwAfter = 32'h4000_0000;
@@ -21,7 +23,6 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
 
   int origin;
   int target;
-  int other;  // set point of the legal switch that clears the refusal
   int settle;
   fy_mrw_words_t mrw_words[NUM_SP];
   fy_switch_refusal refusal;
@@ -30,7 +31,6 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
     super.new(env, drain);
     origin = 0;
     target = drain ? 1 : 2;
-    other = drain ? 2 : 1;
     settle = drain ? -8 : 6;
   endfunction
 
@@ -56,8 +56,7 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
   // One cycle past: hold takes the second delay before the change to 197
   // (Na 8), drain the AFTER delay to 66 (Nb 8).
   function void edge_timing();
-    env.dev_cfg.timing[2].t_xsr = 130;
-    env.dev_cfg.timing[1].t_xsr = 200;
+    env.dev_cfg.timing[target].t_xsr = drain ? 200 : 130;
   endfunction
 
   task write_mrw(int sp, int k, logic [31:0] word);
@@ -72,13 +71,12 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
       mrw_words[sp][0] = mrw_entry(env.dev_cfg.fsp_mr_addr, sp, 4, 0);
     end
     write_mrw(target, 0, mrw_entry(env.dev_cfg.fsp_mr_addr, target, 255, 0));
-    write_mrw(target, 1, mrw_entry('h20, 'h5A, 196, 0));
-    if (drain) write_mrw(target, 2, mrw_entry('h21, 'h33, 65, 1));
+    edge_delay(0);
   endtask
 
-  task one_cycle_past();
-    if (drain) write_mrw(target, 2, mrw_entry('h21, 'h33, 66, 1));
-    else write_mrw(target, 1, mrw_entry('h20, 'h5A, 197, 0));
+  task edge_delay(bit past);
+    if (drain) write_mrw(target, 2, mrw_entry('h21, 'h33, past ? 66 : 65, 1));
+    else write_mrw(target, 1, mrw_entry('h20, 'h5A, past ? 197 : 196, 0));
   endtask
 
   // Span of a switch by the testbench rule, which must be what the tables
@@ -218,7 +216,8 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
     end
   endfunction
 
-  // Switch at the bound, requested at the postpone limit. It must pass.
+  // Switch at the bound, requested at the postpone limit. It must pass and
+  // clear STATUS.SWITCH_REFUSED.
   task switch_at_bound();
     real owed_at_request;
     int unsigned w_beats;
@@ -237,7 +236,8 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
     if ((status & StatusRefused) != 0 || (int_status & IntRefused) != 0 ||
         (int_status & IntSwitchDone) == 0) begin
       fy_tb_log::error("switch-refedge", $sformatf(
-                       "switch at the bound: STATUS %08h, INT_STATUS %08h", status, int_status));
+                       "switch at the bound after a refused one: STATUS %08h, INT_STATUS %08h",
+                       status, int_status));
     end
     end_streams();
   endtask
@@ -260,22 +260,6 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
     end_streams();
   endtask
 
-  // A legal switch clears STATUS.SWITCH_REFUSED and raises SWITCH_DONE.
-  task clearing_switch(int sp);
-    logic [31:0] status;
-    logic [31:0] int_status;
-    env.reg_write(RegIntStatus, IntSwitchDone | IntRefused);
-    switch_to(sp);
-    env.reg_read(REG_STATUS, status);
-    env.reg_read(RegIntStatus, int_status);
-    if ((status & StatusRefused) != 0 || (int_status & IntSwitchDone) == 0 ||
-        (int_status & IntRefused) != 0) begin
-      fy_tb_log::error("switch-refedge", $sformatf(
-                       "legal switch to SP%0d after a refusal: STATUS %08h, INT_STATUS %08h", sp,
-                       status, int_status));
-    end
-  endtask
-
   virtual task body();
     edge_timing();
     env.bringup();
@@ -289,19 +273,13 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
     env.reg_write(RegIntEnable, IntRefused);
     prefill();
 
-    expect_span(origin, target, fy_switch_bound::Supported, fy_switch_bound::Supported);
-    switch_at_bound();
-
-    // Back to SP0, within the bound
-    expect_span(target, origin, 1, fy_switch_bound::Supported);
-    switch_to(origin);
-
-    one_cycle_past();
+    edge_delay(1);
     expect_span(origin, target, fy_switch_bound::Supported + 1, fy_switch_bound::Supported + 1);
     switch_past_bound();
 
-    expect_span(origin, other, 1, fy_switch_bound::Supported);
-    clearing_switch(other);
+    edge_delay(0);
+    expect_span(origin, target, fy_switch_bound::Supported, fy_switch_bound::Supported);
+    switch_at_bound();
 
     // Written blocks read back
     foreach (flood_blocks[k]) begin
