@@ -43,6 +43,9 @@ rtl/regs/fy_regs.sv
 rtl/fsw/fy_fsw_hs.sv
 rtl/fsw/fy_fsw_pd.sv
 rtl/fsw/fy_fsw_budget.sv
+rtl/fsw/fy_fsw_inject.sv
+rtl/fsw/fy_fsw_req.sv
+rtl/fsw/fy_fsw_seq.sv
 rtl/fsw/fy_fsw.sv
 rtl/core/fy_lpddrc.sv
 rtl/top/fy_lpddrc_p3rt.sv

@@ -105,6 +105,7 @@ module fy_lpddrc
   logic                                              self_refresh_state;
   logic         [NUM_CHANNELS-1:0]                   power_down;
   logic                                              wm_timeout;
+  logic                                              switch_refused;
   ctrl_event_t                                       ctrl_event;
   ctrl_status_t                                      status;
   logic                                              regs_wake;
@@ -491,23 +492,25 @@ module fy_lpddrc
       .self_refresh_state_o(self_refresh_state),
       .power_down_o        (power_down),
       .wm_timeout_o        (wm_timeout),
+      .switch_refused_o    (switch_refused),
       .event_o             (ctrl_event)
   );
 
   // STATUS
   always_comb begin
-    status               = '0;
-    status.cur_sp        = cur_sp;
-    status.init_done     = ctrl_ready;
-    status.switch_busy   = switch_busy;
-    status.self_refresh  = self_refresh_state;
-    status.power_down    = power_down;
-    status.wm_timeout    = wm_timeout;
-    status.err_at_floor  = |err_at_floor;
-    status.err_count_ch0 = err_count[0];
-    status.err_count_ch1 = err_count[1];
-    status.err_total_ch0 = err_total[0];
-    status.err_total_ch1 = err_total[1];
+    status                = '0;
+    status.cur_sp         = cur_sp;
+    status.init_done      = ctrl_ready;
+    status.switch_busy    = switch_busy;
+    status.self_refresh   = self_refresh_state;
+    status.power_down     = power_down;
+    status.wm_timeout     = wm_timeout;
+    status.switch_refused = switch_refused;
+    status.err_at_floor   = |err_at_floor;
+    status.err_count_ch0  = err_count[0];
+    status.err_count_ch1  = err_count[1];
+    status.err_total_ch0  = err_total[0];
+    status.err_total_ch1  = err_total[1];
   end
 
   // REGISTERS

@@ -2,30 +2,36 @@
 module fy_fsw_budget
   import fy_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              start_i,
-    input  logic              self_refresh_i,  // self-refresh entry, no MRW entries
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             start_i,
+    input  logic             self_refresh_i,     // self-refresh entry, no MRW entries
     // Only the fields of the switch waits are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  timing_t           timing_now_i,    // active table, waits before the clock change
-    input  timing_t           timing_next_i,   // target table, waits after it
+    input  timing_t          timing_now_i,       // active table, waits before the clock change
+    input  timing_t          timing_next_i,      // target table, waits after it
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mrw_table_t        mrw_i,
-    input  logic       [ 4:0] settle_i,        // REFCFG.SETTLE
-    output logic              done_o,
-    output logic       [ 4:0] level_o,
-    output logic       [15:0] before_sum_o,
-    output logic       [15:0] after_sum_o
+    input  mrw_table_t       mrw_i,
+    input  logic       [4:0] settle_i,           // REFCFG.SETTLE
+    // Window checks only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             hold_i,             // refresh hold of the sequence
+    input  logic             in_self_refresh_i,
+    input  logic             sre_taken_i,
+    input  logic             resume_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             done_o,
+    output logic       [4:0] level_o,
+    output logic             refused_o           // waits past the settle bound
 );
 
   `include "fy_assert.svh"
 
   localparam int unsigned SumW = 16;
   localparam int unsigned CountW = 4;
-  localparam int unsigned StepAllow = 4;  // sequence cycles per MRW entry
-  localparam int unsigned PhaseAllow = 48;  // sequence cycles per phase
+  localparam int unsigned PhaseAllow = 3;  // sequence cycles per phase
   localparam logic [CountW-1:0] CountCap = '1;
+  localparam logic [CountW:0] IntervalsMax = 14;
   localparam logic signed [6:0] Headroom = 7'sd6;
   localparam logic signed [6:0] LevelMin = -7'sd8;
   localparam logic signed [6:0] LevelMax = 7'sd6;
@@ -56,17 +62,22 @@ module fy_fsw_budget
   logic          [          4:0] level_q;
   logic          [          4:0] level_d;
 
+  // A wait of 0 acts as 1.
+  function automatic logic [TIMER_W-1:0] wait_of(input logic [TIMER_W-1:0] value);
+    return (value == '0) ? TIMER_W'(1) : value;
+  endfunction
+
   // ENTRY STEP
   // Each valid entry adds its delay, tMRW and tMRD at the set point it runs at.
-  logic          [     SumW-1:0] step_before;
-  logic          [     SumW-1:0] step_after;
-  logic          [     SumW-1:0] entry_before;
-  logic          [     SumW-1:0] entry_after;
-  logic          [   REFI_W-1:0] interval_now;
-  logic          [   REFI_W-1:0] interval_next;
+  logic [  SumW-1:0] step_before;
+  logic [  SumW-1:0] step_after;
+  logic [  SumW-1:0] entry_before;
+  logic [  SumW-1:0] entry_after;
+  logic [REFI_W-1:0] interval_now;
+  logic [REFI_W-1:0] interval_next;
 
-  assign step_before = SumW'(timing_now_i.t_mrw) + SumW'(timing_now_i.t_mrd) + SumW'(StepAllow);
-  assign step_after = SumW'(timing_next_i.t_mrw) + SumW'(timing_next_i.t_mrd) + SumW'(StepAllow);
+  assign step_before = SumW'(wait_of(timing_now_i.t_mrw)) + SumW'(wait_of(timing_now_i.t_mrd));
+  assign step_after = SumW'(wait_of(timing_next_i.t_mrw)) + SumW'(wait_of(timing_next_i.t_mrd));
   assign entry_before = (mrw_i[index_q].valid && !mrw_i[index_q].after && !self_refresh_i)
       ? SumW'(mrw_i[index_q].delay) + step_before : '0;
   assign entry_after = (mrw_i[index_q].valid && mrw_i[index_q].after && !self_refresh_i)
@@ -75,20 +86,30 @@ module fy_fsw_budget
   assign interval_next = (timing_next_i.t_refipb == '0) ? REFI_W'(1) : timing_next_i.t_refipb;
 
   // FIRST WAIT
-  // The last refresh of the settle or the last column command before it can
-  // hold back the PREAB, so the longest of those waits opens the window.
-  logic [TIMER_W-1:0] first_wait;
+  // The last refresh of the settle, the last column command or a PDX can
+  // hold back the PREAB or the SRE, so the longest of those waits opens the
+  // window.
+  localparam int unsigned FirstWaits = 7;
+
+  logic [FirstWaits-1:0][TIMER_W-1:0] first_waits;
+  logic [   TIMER_W-1:0]              first_wait;
+
+  assign first_waits = {
+    timing_now_i.t_rfcab,
+    timing_now_i.t_rfcpb,
+    timing_now_i.t_pbr2pbr,
+    timing_now_i.t_ras,
+    timing_now_i.t_rtp,
+    timing_now_i.t_wr,
+    timing_now_i.t_xp
+  };
 
   always_comb begin
-    first_wait = timing_now_i.t_rfcab;
-    if (timing_now_i.t_rfcpb > first_wait) begin
-      first_wait = timing_now_i.t_rfcpb;
-    end
-    if (timing_now_i.t_ras > first_wait) begin
-      first_wait = timing_now_i.t_ras;
-    end
-    if (timing_now_i.t_wr > first_wait) begin
-      first_wait = timing_now_i.t_wr;
+    first_wait = TIMER_W'(1);
+    for (int i = 0; i < FirstWaits; i++) begin
+      if (first_waits[i] > first_wait) begin
+        first_wait = first_waits[i];
+      end
     end
   end
 
@@ -136,12 +157,12 @@ module fy_fsw_budget
     unique case (state_q)
       B_IDLE, B_DONE: begin
         if (start_i) begin
-          index_d        = '0;
-          before_d       = SumW'(first_wait) + SumW'(timing_now_i.t_rp) + SumW'(PhaseAllow);
-          after_d        = SumW'(timing_next_i.t_xsr) + SumW'(PhaseAllow);
+          index_d = '0;
+          before_d = SumW'(first_wait) + SumW'(wait_of(timing_now_i.t_rp)) + SumW'(PhaseAllow);
+          after_d = SumW'(wait_of(timing_next_i.t_xsr)) + SumW'(PhaseAllow);
           before_count_d = '0;
-          after_count_d  = '0;
-          state_d        = B_SUM;
+          after_count_d = '0;
+          state_d = B_SUM;
         end
       end
 
@@ -200,16 +221,49 @@ module fy_fsw_budget
     end
   end
 
-  assign done_o       = (state_q == B_DONE) && !start_i;
-  assign level_o      = level_q;
-  assign before_sum_o = before_q;
-  assign after_sum_o  = after_q;
+  // BOUND
+  // A count stopped at its cap is past the bound on its own.
+  logic [CountW:0] intervals;
+
+  assign intervals = {1'b0, before_count_q} + {1'b0, after_count_q};
+
+  assign done_o    = (state_q == B_DONE) && !start_i;
+  assign level_o   = level_q;
+  assign refused_o = intervals > IntervalsMax;
+
+`ifndef SYNTHESIS
+  // WINDOW CHECKS
+  // Cycles of the refresh hold outside self-refresh. The window before the
+  // clock change runs from the cycle that ends the settle to the SRE, and the
+  // one after it from the SRX to the second cycle after admission opens, the
+  // first in which a refresh can be issued.
+  logic [SumW-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles_q <= '0;
+    end else if (!hold_i || in_self_refresh_i) begin
+      hold_cycles_q <= '0;
+    end else if (hold_cycles_q != '1) begin
+      hold_cycles_q <= hold_cycles_q + 1'b1;
+    end
+  end
+
+  `FY_ASSERT(a_before_within_budget,
+             sre_taken_i |-> (SumW + 1)'(hold_cycles_q) + (SumW + 1)'(2) <= (SumW + 1)'(before_q),
+             clk_i, rst_ni)
+  `FY_ASSERT(a_after_within_budget,
+             resume_i |-> (SumW + 1)'(hold_cycles_q) + (SumW + 1)'(4) <= (SumW + 1)'(after_q),
+             clk_i, rst_ni)
+`endif
 
   // ASSERTIONS
   `FY_ASSERT(a_level_range,
              (state_q == B_DONE) |-> (signed'(level_q) >= -5'sd8) && (signed'(level_q) <= 5'sd6),
              clk_i, rst_ni)
   `FY_ASSERT(a_div_ends, (state_q == B_DIV) |-> ##[0:16] (state_q != B_DIV), clk_i, rst_ni)
-  `FY_ASSERT_KNOWN(a_outputs_known, {done_o, level_o}, clk_i, rst_ni)
+  `FY_ASSERT(a_refused_capped, (state_q == B_DONE) && (before_count_q == CountCap) |-> refused_o,
+             clk_i, rst_ni)
+  `FY_ASSERT_KNOWN(a_outputs_known, {done_o, level_o, refused_o}, clk_i, rst_ni)
 
 endmodule

@@ -22,7 +22,8 @@ package fy_fsw_pkg;
     S_IDLE      = 5'd17,
     S_SR_STOP   = 5'd18,  // self-refresh, clock stop request up
     S_SR_WAKE   = 5'd19,  // self-refresh, clock stop request down
-    S_SR_IDLE   = 5'd20   // self-refresh, clock stop handshake complete
+    S_SR_IDLE   = 5'd20,  // self-refresh, clock stop handshake complete
+    S_BUDGET    = 5'd21   // settle level and bound of the copied tables
   } fsw_state_e;
 
   typedef enum logic [2:0] {

@@ -127,8 +127,9 @@ module fy_regs_file
 
   // RANGE CHECKS
   // A settle level of +7 or below -8 is refused, and so is a tXSR that spans
-  // more refresh intervals than a switch can settle for.
-  localparam int unsigned XsrMargin = 16;
+  // more refresh intervals than a switch can settle for. The margin is the
+  // settle rule's allowance per phase, and a tXSR of 0 counts as 1 there.
+  localparam int unsigned XsrMargin = 3;
   localparam int unsigned XsrIntervals = 7;
   localparam int unsigned SpanW = REFI_W + 3;
 
@@ -156,7 +157,7 @@ module fy_regs_file
     end
   end
 
-  assign xsr_span = SpanW'(xsr_new) + SpanW'(XsrMargin);
+  assign xsr_span = SpanW'((xsr_new == '0) ? TIMER_W'(1) : xsr_new) + SpanW'(XsrMargin);
   assign refi_span = SpanW'(refi_new) * SpanW'(XsrIntervals);
   assign settle_refused = hit_ctrl && (word == WORD_ADDR_W'(W_REFCFG))
       && (merged[4:0] >= 5'd7) && (merged[4:0] <= 5'd23);

@@ -129,6 +129,7 @@ module tb_fy_fsw;
   logic                           sr_state;
   logic        [NUM_CHANNELS-1:0] power_down;
   logic                           wm_timeout;
+  logic                           switch_refused;
   ctrl_event_t                    ctrl_event;
 
   fy_fsw u_dut (
@@ -178,6 +179,7 @@ module tb_fy_fsw;
       .self_refresh_state_o(sr_state),
       .power_down_o        (power_down),
       .wm_timeout_o        (wm_timeout),
+      .switch_refused_o    (switch_refused),
       .event_o             (ctrl_event)
   );
 
@@ -197,12 +199,35 @@ module tb_fy_fsw;
   timing_t    sp_timing[3];
   mrw_table_t sp_mrw   [3];
 
+  // The waits of the settle rule are drawn above the longest wait of the
+  // scheduler model (31 cycles), so the rule covers the model, and tREFIpb
+  // is then raised until every switch between two set points is within the
+  // bound.
+  localparam int unsigned RuleWaitMin = 34;
+  localparam int unsigned RuleWaitMax = 60;
+
+  function automatic logic [7:0] rule_wait();
+    return 8'($urandom_range(RuleWaitMax, RuleWaitMin));
+  endfunction
+
   function automatic void tables_randomize();
+    bit fits;
     for (int unsigned s = 0; s < 3; s++) begin
       sp_timing[s] = timing_t'({
         $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
       });
-      sp_timing[s].t_refipb = 12'($urandom_range(200, 50));
+      sp_timing[s].t_rp      = rule_wait();
+      sp_timing[s].t_ras     = rule_wait();
+      sp_timing[s].t_rtp     = rule_wait();
+      sp_timing[s].t_wr      = rule_wait();
+      sp_timing[s].t_rfcpb   = rule_wait();
+      sp_timing[s].t_rfcab   = rule_wait();
+      sp_timing[s].t_pbr2pbr = rule_wait();
+      sp_timing[s].t_mrw     = rule_wait();
+      sp_timing[s].t_mrd     = rule_wait();
+      sp_timing[s].t_xp      = rule_wait();
+      sp_timing[s].t_xsr     = rule_wait();
+      sp_timing[s].t_refipb  = 12'($urandom_range(200, 50));
       for (int unsigned n = 0; n < MRW_ENTRIES; n++) begin
         sp_mrw[s][n].valid = ($urandom_range(3) != 0);
         sp_mrw[s][n].after = $urandom_range(1);
@@ -211,6 +236,21 @@ module tb_fy_fsw;
         sp_mrw[s][n].delay = ($urandom_range(3) == 0) ? 8'($urandom_range(6)) : 8'd0;
       end
     end
+    do begin
+      fits = 1'b1;
+      for (int unsigned a = 0; a < 3; a++) begin
+        for (int unsigned b = 0; b < 3; b++) begin
+          if (a != b && rule_intervals_sum(sp_timing[a], sp_timing[b], sp_mrw[b], 1'b0) > 14) begin
+            fits = 1'b0;
+          end
+        end
+      end
+      if (!fits) begin
+        for (int unsigned s = 0; s < 3; s++) begin
+          sp_timing[s].t_refipb = 12'(sp_timing[s].t_refipb + sp_timing[s].t_refipb / 8 + 1);
+        end
+      end
+    end while (!fits);
   endfunction
 
   // Table copy answers after a random time, and only for the raised request.
@@ -463,31 +503,45 @@ module tb_fy_fsw;
   // SETTLE LEVEL
   // Level of the switch rule from the tables of both set points and
   // REFCFG.SETTLE: Na and Nb intervals of tREFIpb cover the waits before and
-  // after the clock change, with 4 cycles per MRW entry and 48 per phase.
+  // after the clock change, with 3 cycles per phase and a wait of 0 taken
+  // as 1.
   function automatic int rule_intervals(input int unsigned length, input int unsigned refi);
     if (refi == 0) refi = 1;
     return int'((length + refi - 1) / refi);
   endfunction
 
-  function automatic int rule_level(input timing_t now, input timing_t next, input mrw_table_t mrw,
-                                    input bit sr_entry, input logic [4:0] settle);
+  function automatic int unsigned rule_wait_of(input logic [7:0] value);
+    return (value == 0) ? 1 : int'(value);
+  endfunction
+
+  function automatic int rule_intervals_sum(input timing_t now, input timing_t next,
+                                            input mrw_table_t mrw, input bit sr_entry);
     int unsigned span_before;
     int unsigned span_after;
-    int          level;
-    span_before = int'(now.t_rfcab);
+    span_before = 1;
+    if (now.t_rfcab > span_before) span_before = now.t_rfcab;
     if (now.t_rfcpb > span_before) span_before = now.t_rfcpb;
+    if (now.t_pbr2pbr > span_before) span_before = now.t_pbr2pbr;
     if (now.t_ras > span_before) span_before = now.t_ras;
+    if (now.t_rtp > span_before) span_before = now.t_rtp;
     if (now.t_wr > span_before) span_before = now.t_wr;
-    span_before += int'(now.t_rp) + 48;
-    span_after  = int'(next.t_xsr) + 48;
+    if (now.t_xp > span_before) span_before = now.t_xp;
+    span_before += rule_wait_of(now.t_rp) + 3;
+    span_after = rule_wait_of(next.t_xsr) + 3;
     for (int n = 0; n < MRW_ENTRIES; n++) begin
       if (!sr_entry && mrw[n].valid && mrw[n].after) begin
-        span_after += int'(next.t_mrw) + int'(next.t_mrd) + int'(mrw[n].delay) + 4;
+        span_after += rule_wait_of(next.t_mrw) + rule_wait_of(next.t_mrd) + int'(mrw[n].delay);
       end else if (!sr_entry && mrw[n].valid) begin
-        span_before += int'(now.t_mrw) + int'(now.t_mrd) + int'(mrw[n].delay) + 4;
+        span_before += rule_wait_of(now.t_mrw) + rule_wait_of(now.t_mrd) + int'(mrw[n].delay);
       end
     end
-    level = 6 - rule_intervals(span_before, now.t_refipb) - rule_intervals(span_after, next.t_refipb);
+    return rule_intervals(span_before, now.t_refipb) + rule_intervals(span_after, next.t_refipb);
+  endfunction
+
+  function automatic int rule_level(input timing_t now, input timing_t next, input mrw_table_t mrw,
+                                    input bit sr_entry, input logic [4:0] settle);
+    int level;
+    level = 6 - rule_intervals_sum(now, next, mrw, sr_entry);
     if (int'($signed(settle)) < level) level = int'($signed(settle));
     if (level < -8) level = -8;
     if (level > 6) level = 6;
@@ -589,12 +643,12 @@ module tb_fy_fsw;
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
   always @(posedge cclk) begin
-    if (trace && u_dut.state_q != u_dut.state_d) begin
-      $display("%0t trace: %s -> %s", $time, u_dut.state_q.name(), u_dut.state_d.name());
+    if (trace && u_dut.u_seq.state_q != u_dut.u_seq.state_d) begin
+      $display("%0t trace: %s -> %s", $time, u_dut.u_seq.state_q.name(), u_dut.u_seq.state_d.name());
     end
-    if (trace && (u_dut.sr_count_q % 64 == 1)) begin
+    if (trace && (u_dut.u_req.sr_count_q % 64 == 1)) begin
       $display("%0t trace: sr_count %0d idle_all %b want %b pd %b req %b ack %b stop %b", $time,
-               u_dut.sr_count_q, u_dut.idle_all, u_dut.want_action, power_down, clk_req, clk_ack,
+               u_dut.u_req.sr_count_q, u_dut.u_req.idle_all, u_dut.want_action, power_down, clk_req, clk_ack,
                clk_stop);
     end
   end
@@ -623,9 +677,11 @@ module tb_fy_fsw;
   int unsigned init_done_count = 0;
   int unsigned refused_count = 0;
   int unsigned step_event_count = 0;
+  int unsigned switch_refused_count = 0;
 
   always @(posedge cclk) begin
     if (rst_n) begin
+      if (ctrl_event.switch_refused) switch_refused_count++;
       if (ctrl_event.switch_done) switch_done_count++;
       if (ctrl_event.init_done) init_done_count++;
       if (ctrl_event.sw_cmd_refused) refused_count++;
@@ -783,6 +839,7 @@ module tb_fy_fsw;
     check(cur_sp == target && clk_sp_now == target && timing == sp_timing[target], $sformatf(
           "%s: new set point not active", what));
     check(switch_done_count == dones + 1, $sformatf("%s: SWITCH_DONE count", what));
+    check(!switch_refused, $sformatf("%s: SWITCH_REFUSED set after a switch that ran", what));
     // Both channels wait together, so each command costs the longer wait.
     waits = 0;
     for (int i = 0; i < issued[0].size() && i < issued[1].size(); i++) begin
@@ -1549,6 +1606,117 @@ module tb_fy_fsw;
     check_switch_handshakes("switch after idle self-refresh");
   endtask
 
+
+  // SWITCH BOUND
+  // Tables are set so that a switch spans exactly 14 or 15 refresh
+  // intervals, one cycle of tXSR apart. Past the bound the switch is refused
+  // at its table copy, with no command, handshake or change of set point,
+  // and a later switch that runs clears the status. An error step-down past
+  // the bound is refused the same way.
+  localparam int unsigned BoundRefi = 8;
+
+  // Sets the tables of the target so that the switch from the active table
+  // spans 14 intervals, or 15 with one more cycle of tXSR. The target has no
+  // MRW entry after the clock change, and its own first waits are at their
+  // floor for a later switch away from it.
+  function automatic void bound_tables(input int unsigned target, input bit one_past);
+    int unsigned count_before;
+    int unsigned count_after;
+    for (int unsigned n = 0; n < MRW_ENTRIES; n++) sp_mrw[target][n].after = 1'b0;
+    sp_timing[target].t_rp        = 8'(RuleWaitMin);
+    sp_timing[target].t_ras       = 8'(RuleWaitMin);
+    sp_timing[target].t_rtp       = 8'(RuleWaitMin);
+    sp_timing[target].t_wr        = 8'(RuleWaitMin);
+    sp_timing[target].t_rfcpb     = 8'(RuleWaitMin);
+    sp_timing[target].t_rfcab     = 8'(RuleWaitMin);
+    sp_timing[target].t_pbr2pbr   = 8'(RuleWaitMin);
+    sp_timing[target].t_xp        = 8'(RuleWaitMin);
+    sp_timing[target].t_refipb    = 12'(BoundRefi);
+    // tXSR 1 spans one interval after the clock change
+    sp_timing[target].t_xsr = 8'd1;
+    count_before = rule_intervals_sum(timing, sp_timing[target], sp_mrw[target], 1'b0) - 1;
+    count_after = 14 - count_before;
+    sp_timing[target].t_xsr = 8'(BoundRefi * count_after - 3 + (one_past ? 1 : 0));
+  endfunction
+
+  task automatic expect_refused(input string what, input int unsigned from_sp);
+    int unsigned refusals;
+    int unsigned dones;
+    int unsigned changes;
+    int unsigned phy_requests;
+    refusals = switch_refused_count;
+    dones = switch_done_count;
+    changes = clk_changes;
+    phy_requests = phy_log.size();
+    `WAIT_FOR("switch refusal", switch_refused_count != refusals)
+    wait_cycles(40);
+    check(switch_refused_count == refusals + 1, $sformatf(
+          "%s: %0d refusal events", what, switch_refused_count - refusals));
+    check(switch_refused, $sformatf("%s: SWITCH_REFUSED status not set", what));
+    check(switch_done_count == dones, $sformatf("%s: SWITCH_DONE raised", what));
+    check(cur_sp == from_sp && clk_changes == changes && phy_log.size() == phy_requests,
+          $sformatf("%s: set point, clock or PHY changed", what));
+    check(!switch_busy && !table_req && !admit_stop && !hold, $sformatf(
+          "%s: switch still busy or admission stopped", what));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      check(issued[c].size() == 0, $sformatf("%s: ch%0d issued %0d commands", what, c,
+                                              issued[c].size()));
+    end
+  endtask
+
+  task automatic test_refuse();
+    int unsigned target;
+    string       what;
+    if (cur_sp != SP0) run_switch(0, $urandom_range(1), 1'b0);
+
+    // One cycle past the bound, by software
+    target = 1;
+    bound_tables(target, 1'b1);
+    check(rule_intervals_sum(timing, sp_timing[target], sp_mrw[target], 1'b0) == 15,
+          "tables one past the bound");
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    what = $sformatf("SP0->SP%0d one past the bound", target);
+    send_cmd(SW_SWITCH, target);
+    expect_refused(what, 0);
+    $display("%0t: %s refused, tXSR %0d", $time, what, sp_timing[target].t_xsr);
+
+    // At the bound it runs, and the status clears
+    bound_tables(target, 1'b0);
+    check(rule_intervals_sum(timing, sp_timing[target], sp_mrw[target], 1'b0) == 14,
+          "tables at the bound");
+    run_switch(target, $urandom_range(1), 1'b0);
+    $display("%0t: SP0->SP%0d at the bound ran, tXSR %0d", $time, target,
+             sp_timing[target].t_xsr);
+
+    // Error step-down one past the bound. SP2 has no MRW entry, so its tXSR
+    // sets the count.
+    target = 2;
+    for (int unsigned n = 0; n < MRW_ENTRIES; n++) sp_mrw[target][n].valid = 1'b0;
+    bound_tables(target, 1'b1);
+    check(rule_intervals_sum(timing, sp_timing[target], sp_mrw[target], 1'b0) == 15,
+          "step-down tables one past the bound");
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    cfg.auto_step_down = 1'b1;
+    @(posedge cclk);
+    #1;
+    step_down = 2'b01;
+    @(posedge cclk);
+    #1;
+    step_down = '0;
+    what = "step-down SP1->SP2 one past the bound";
+    expect_refused(what, 1);
+    wait_cycles(200);
+    check(cur_sp == SP1 && !switch_busy, "refused step-down started again");
+    #1;
+    cfg.auto_step_down = 1'b0;
+
+    // A command to the active set point copies no table and keeps the status
+    send_cmd(SW_SWITCH, 1);
+    wait_cycles(20);
+    check(switch_refused, "switch to the active set point cleared SWITCH_REFUSED");
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1605,6 +1773,10 @@ module tb_fy_fsw;
       "pd_reentry": begin
         run_init($urandom_range(2));
         test_pd_reentry();
+      end
+      "refuse": begin
+        run_init($urandom_range(2));
+        test_refuse();
       end
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase

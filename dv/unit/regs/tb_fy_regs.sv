@@ -465,8 +465,9 @@ module tb_fy_regs;
     penable = 1'b0;
   endtask
 
-  // Range rules of the registers: SETTLE from -8 to +6, and tXSR + 16 at
-  // most seven times tREFIpb in each timing table after the write.
+  // Range rules of the registers: SETTLE from -8 to +6, and tXSR + 3 at
+  // most seven times tREFIpb in each timing table after the write, with a
+  // tXSR of 0 taken as 1.
   function automatic bit range_refused(input int unsigned addr, input logic [31:0] data,
                                        input logic [3:0] strb);
     logic [31:0] mask;
@@ -486,7 +487,8 @@ module tb_fy_regs;
       if (addr == 32'h448 + 32'h80 * sp || addr == 32'h450 + 32'h80 * sp) begin
         xsr  = (addr == 32'h448 + 32'h80 * sp) ? after[7:0] : model[32'h448+32'h80*sp][7:0];
         refi = (addr == 32'h450 + 32'h80 * sp) ? after[11:0] : model[32'h450+32'h80*sp][11:0];
-        return xsr + 16 > 7 * refi;
+        if (xsr == 0) xsr = 1;
+        return xsr + 3 > 7 * refi;
       end
     end
     return 1'b0;
@@ -736,22 +738,32 @@ module tb_fy_regs;
             "SETTLE reads %0d after writing %0d", $signed(data[4:0]), level));
     end
     apb_write(32'h020, 32'h0000_0007, 4'h2);  // byte 0 not written, value kept
-    // tREFIpb 10 takes tXSR up to 54
+    // tREFIpb 10 takes tXSR up to 67
     apb_write(32'h4C8, 32'd0);
     apb_write(32'h4D0, 32'd10);
-    apb_write(32'h4C8, 32'd54);
+    apb_write(32'h4C8, 32'd67);
     apb_read(32'h4C8, data, err);
-    check(data[7:0] == 54, "tXSR 54 with tREFIpb 10 not taken");
-    apb_write(32'h4C8, 32'd55);
+    check(data[7:0] == 67, "tXSR 67 with tREFIpb 10 not taken");
+    apb_write(32'h4C8, 32'd68);
     apb_read(32'h4C8, data, err);
-    check(data[7:0] == 54, "tXSR 55 with tREFIpb 10 taken");
+    check(data[7:0] == 67, "tXSR 68 with tREFIpb 10 taken");
     apb_write(32'h4D0, 32'd9);
     apb_read(32'h4D0, data, err);
-    check(data[11:0] == 10, "tREFIpb 9 with tXSR 54 taken");
+    check(data[11:0] == 10, "tREFIpb 9 with tXSR 67 taken");
+    // tREFIpb 1 takes tXSR up to 4, and tXSR 0 counts as 1
     apb_write(32'h4C8, 32'd0);
-    for (int value = 0; value < 4; value++) apb_write(32'h4D0, 32'(value));
+    apb_write(32'h4D0, 32'd0);
     apb_read(32'h4D0, data, err);
-    check(data[11:0] == 3, "tREFIpb 3 with tXSR 0 not taken");
+    check(data[11:0] == 10, "tREFIpb 0 with tXSR 0 taken");
+    apb_write(32'h4D0, 32'd1);
+    apb_read(32'h4D0, data, err);
+    check(data[11:0] == 1, "tREFIpb 1 with tXSR 0 not taken");
+    apb_write(32'h4C8, 32'd4);
+    apb_read(32'h4C8, data, err);
+    check(data[7:0] == 4, "tXSR 4 with tREFIpb 1 not taken");
+    apb_write(32'h4C8, 32'd5);
+    apb_read(32'h4C8, data, err);
+    check(data[7:0] == 4, "tXSR 5 with tREFIpb 1 taken");
     apb_write(32'h4D0, 32'd39);
     apb_write(32'h4C8, 32'd35);
     check(range_refusals >= 6, $sformatf("%0d range refusals seen", range_refusals));
