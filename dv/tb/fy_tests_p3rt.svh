@@ -2103,7 +2103,7 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
       pd_race = new(env);
       return pd_race;
     end
-    "stress", "stress-refresh-credit": return fy_make_stress_test(name, env);
+    "stress", "stress-refresh-credit", "stress-watermark": return fy_make_stress_test(name, env);
     default: return fy_make_share_test(name, env);
   endcase
 endfunction
