@@ -71,6 +71,7 @@ class fy_test_switch_refedge extends fy_test_switch_reflimit;
       mrw_words[sp][0] = mrw_entry(env.dev_cfg.fsp_mr_addr, sp, 4, 0);
     end
     write_mrw(target, 0, mrw_entry(env.dev_cfg.fsp_mr_addr, target, 255, 0));
+    write_mrw(target, 1, mrw_entry('h20, 'h5A, 196, 0));
     edge_delay(0);
   endtask
 
