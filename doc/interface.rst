@@ -804,7 +804,10 @@ Writes are drained when their count in the queue reaches
 reads wait. The drain ends when the count falls to ``WR_LOW`` or no write is
 free to issue. While an urgent read waits, it also ends once ``DRAIN_MIN``
 writes have been issued in the drain or the drain has lasted
-``DRAIN_CYCLES`` cycles, whichever comes first. Within a drain only writes
+``DRAIN_CYCLES`` cycles, whichever comes first. At the reset values
+``DRAIN_MIN`` equals ``WR_HIGH - WR_LOW``, so urgent reads end a drain only
+through the cycle limit, which bounds their wait, while a writer that
+saturates the queue still moves its whole span per drain. Within a drain only writes
 take column commands, and a row is opened for an urgent read only in a bank
 that holds no write free to issue. After a drain that urgent reads ended, the
 channel serves reads until every read that was urgent at the turn has been
@@ -934,7 +937,7 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
    * - 0x014
      - WATERMARK
      - RW
-     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (8),
+     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (24),
        [31:24] DRAIN_CYCLES (64). Refused with ``PSLVERR`` outside the
        watermark rule
    * - 0x018

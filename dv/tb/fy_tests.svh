@@ -628,7 +628,7 @@ class fy_test_reset_apb extends fy_test_reset;
                          "CTRL after the reset is %08h, expected %08h", value, CTRL_RESET_VALUE));
       end
       env.reg_read(REG_WATERMARK, value);
-      if (value !== 32'h4008_0820) begin
+      if (value !== 32'h4018_0820) begin
         fy_tb_log::error("reset-apb", $sformatf("WATERMARK after the reset is %08h", value));
       end
       env.reg_read(REG_PORT_BASE + 12'h004, value);

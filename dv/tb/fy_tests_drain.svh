@@ -155,7 +155,7 @@ class fy_test_drain_frame extends fy_test_share_frame;
   localparam int unsigned WrLow = 8;
   localparam int unsigned DrainMin = 8;
   localparam int unsigned DrainCycles = 64;
-  localparam logic [31:0] WatermarkReset = 32'h4008_0820;
+  localparam logic [31:0] WatermarkReset = 32'h4018_0820;
 
   fy_drain_trace trace;
   fy_axi_txn writes[$];  // writes of the measured streams
@@ -860,7 +860,7 @@ endclass
 // taken. Byte-strobe writes are judged on the value they would leave. Each
 // write is followed by a read of both registers against a shadow copy.
 class fy_test_drain_regs extends fy_test_perf;
-  localparam logic [31:0] WatermarkReset = 32'h4008_0820;
+  localparam logic [31:0] WatermarkReset = 32'h4018_0820;
   localparam int QueueEntries = 48;
 
   logic [31:0] watermark_shadow;

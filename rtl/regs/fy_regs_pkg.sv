@@ -63,7 +63,7 @@ package fy_regs_pkg;
       refresh_en: 1'b1,
       wr_high: QUEUE_IDX_W'(32),
       wr_low: QUEUE_IDX_W'(8),
-      drain_min: QUEUE_IDX_W'(8),
+      drain_min: QUEUE_IDX_W'(24),
       drain_cycles: 8'd64,
       urgent_thresh: DEADLINE_W'(4),
       queue_wait_bound: 16'd1024,

@@ -287,7 +287,7 @@ module tb_fy_regs;
     int unsigned b;
     case (addr)
       32'h000: return 32'h0000_0010;
-      32'h014: return 32'h4008_0820;
+      32'h014: return 32'h4018_0820;
       32'h018: return 32'h0400_0004;
       32'h024: return 32'h0001_0000;
       32'h028: return 32'h0000_0010;
