@@ -252,3 +252,6 @@ pnr-%:
 	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$*.pnr_start) ))" >> $(SYN_DIR)/$*.signoff
 	@cat $(SYN_DIR)/$*.signoff
 	@grep -qx 'result: PASS' $(SYN_DIR)/$*.signoff
+
+# NETLIST SIMULATION
+include dv/gls.mk

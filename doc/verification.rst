@@ -573,3 +573,69 @@ that contract and asserts equal outputs and equal registers of the two
 copies, the mask only from the second cycle out of reset, so induction
 closes over one cycle. With the contract removed the task ends in FAIL on
 ``a_outputs_equal``. abc pdr had not finished on this miter after six minutes.
+
+Netlist simulation
+==================
+
+``make gls`` runs the netlist that ``make synth-p4`` and ``make synth-p3rt``
+leave in ``build/syn/results/asap7/<design>/base/1_2_yosys.v``. It does not
+synthesize, so a missing netlist fails the variant. The netlist is read with
+the RVT stdcell models and ``empty.v`` of the ASAP7 platform, where the flow
+keeps them. The register file macros are replaced by our own models in
+``dv/gls`` (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64``), which have the pins of the macros' Liberty and LEF
+views. A macro model writes the bits set in ``wmask_in`` on ``wclk`` and
+reads on ``rclk`` while ``ren_in`` is high, and holds ``rdata_out`` otherwise.
+A read of the word written on the same edge returns X, because the macro does
+not define it. ``fy_ram_1r1w`` bypasses that case.
+
+Each variant runs two benches:
+
+- the top-level testbench in Verilator, built with ``FY_GLS`` defined, on the
+  tests of ``GLS_TESTS`` (``smoke`` and ``random``, seed 1). The covergroups
+  of ``fy_tb_cover.svh`` read core signals that synthesis renames, so that
+  build leaves them out. A run passes as in ``make top-tests``;
+- ``dv/gls/tb_gls_x.sv`` in Icarus, started from X. Every flop and every
+  macro word starts at X. The bench holds every reset low for 8 ``cclk``
+  cycles, releases them together, and holds every AXI and APB input idle and
+  every PHY read input low. It answers each PHY and clock generator request
+  four ``cclk`` cycles later and leaves ``cclk`` at the boot rate (80 MHz).
+
+From ``GLS_SETTLE_CYCLES`` (16) ``cclk`` cycles after the release, the reset
+bench samples the outputs below just after every falling edge of ``cclk``,
+``pclk`` and each port clock, for ``GLS_CHECK_CYCLES`` ``cclk`` cycles. Any X
+or Z fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Checked bits
+   * - ``s_awready_o``, ``s_wready_o``, ``s_bvalid_o``, ``s_arready_o``,
+       ``s_rvalid_o``, and on P3RT ``rt_arready_o``, ``rt_rvalid_o``
+     - every port
+   * - ``phy_cmd_o[c][s]``
+     - the ``cmd`` field of each slot
+   * - ``phy_wr_valid_o``, ``phy_req_o``
+     - both channels
+   * - ``clk_req_o``, ``pready_o``, ``irq_o``, ``wake_o``
+     - the bit
+
+Before that run, ``make gls-x-<variant>`` runs the same bench with
+``+no_reset``, which leaves the resets released from time zero, and requires
+that run to fail with unknown outputs. This shows that the check sees the X
+state of the netlist.
+
+Memory and run time
+-------------------
+
+A netlist of 520,000 to 640,000 cells is large for both simulators. The
+Verilator build is run with ``-fno-dfg`` and ``GLS_JOBS`` compile jobs, and
+``build/gls/<variant>/build.stats`` gives its wall time and the peak resident
+size of its largest process. The C++ compile runs several processes at once,
+so the machine's peak is higher. The Icarus compile of P3RT needed 6.5 GB.
+Note that neither figure counts the other builds on the machine.
+
+Results
+-------
+

@@ -2,8 +2,10 @@
   // Included at the end of tb_top. Verilator ignores binsof and returns 0
   // from get_coverage(), so every cross here is plain and make coverage reads
   // the bins from the coverage data files. The self-test build defines
-  // FY_STAND_IN, because its stand-in top has none of the core signals.
+  // FY_STAND_IN, because its stand-in top has none of the core signals, and
+  // the netlist build defines FY_GLS, because synthesis renames them.
 `ifndef FY_STAND_IN
+`ifndef FY_GLS
 
   // SET-POINT SWITCHES
   // Sampled on the cclk edge that changes the set point, with the mode the
@@ -112,4 +114,5 @@
 
     cg_stopped_hs cover_stopped_hs = new();
   end
+`endif
 `endif
