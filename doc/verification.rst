@@ -597,14 +597,20 @@ Each variant runs two benches:
   build leaves them out. A run passes as in ``make top-tests``;
 - ``dv/gls/tb_gls_x.sv`` in Icarus, started from X. Every flop and every
   macro word starts at X. The bench holds every reset low for 8 ``cclk``
-  cycles, releases them together, and holds every AXI and APB input idle and
-  every PHY read input low. It answers each PHY and clock generator request
-  four ``cclk`` cycles later and leaves ``cclk`` at the boot rate (80 MHz).
+  cycles and releases them together. It holds every AXI input idle and every
+  PHY read input low, and four ``pclk`` cycles after the release it writes
+  ``CTRL`` with ``INIT_EN``, ``REFRESH_EN`` and ``BOOT_SP`` set to SP2, the
+  rate at which it runs ``cclk`` (80 MHz). It answers each PHY and clock
+  generator request four ``cclk`` cycles later without changing the rate, so
+  the initialization sequence runs while the outputs are checked.
 
 From ``GLS_SETTLE_CYCLES`` (16) ``cclk`` cycles after the release, the reset
 bench samples the outputs below just after every falling edge of ``cclk``,
 ``pclk`` and each port clock, for ``GLS_CHECK_CYCLES`` ``cclk`` cycles. Any X
-or Z fails the run.
+or Z fails the run, and so does a ``CTRL`` write that has no ``PREADY``
+within 64 ``pclk`` cycles. The log gives the number of PHY requests, clock
+generator requests and row slot commands seen, to show how far
+initialization got.
 
 .. list-table::
    :header-rows: 1

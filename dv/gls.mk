@@ -121,7 +121,7 @@ gls-x-$(1): $(GLS_DIR)/$(1)/x.vvp
 	$(VVP) -n $(GLS_DIR)/$(1)/x.vvp +settle_cycles=$(GLS_SETTLE_CYCLES) \
 	  +check_cycles=$(GLS_CHECK_CYCLES) > $$$$log 2>&1; \
 	echo "run time $$$$(( $$$$(date +%s) - start )) s"; \
-	grep -E '^(unknown at|phy_req_o)' $$$$log | head -n 20; \
+	grep -E '^(unknown at|CTRL write|PHY requests)' $$$$log | head -n 20; \
 	grep -E '^(PASS|FAIL) gls-x-' $$$$log || echo "FAIL gls-x-$(1): no result line"; \
 	grep -q '^PASS gls-x-$(1):' $$$$log
 endef

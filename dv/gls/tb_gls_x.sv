@@ -16,6 +16,11 @@ module tb_gls_x;
   localparam int Slots = NUM_CHANNELS * 2;
   localparam int ApbAddrW = 12;
   localparam int MaxReports = 20;
+  localparam int ApbTimeout = 64;  // pclk cycles
+
+  // CTRL with REFRESH_EN, INIT_EN and BOOT_SP at the rate cclk runs at
+  localparam logic [ApbAddrW-1:0] CtrlAddr = 'h000;
+  localparam logic [31:0] CtrlInit = (32'(SP2) << 8) | (32'd1 << 5) | (32'd1 << 4);
 
   // CLOCKS
   // cclk stays at the boot set point, because the responder below answers a
@@ -84,6 +89,12 @@ module tb_gls_x;
   logic [SP_W-1:0] clk_sp;
   logic clk_stop;
 
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic [ApbAddrW-1:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+
   // HANDSHAKE RESPONDERS
   // Both acknowledges follow their request by a few cclk cycles, so the
   // start-up sequence runs past the first PHY and clock generator requests.
@@ -91,6 +102,21 @@ module tb_gls_x;
   logic clk_ack = 1'b0;
   logic [3:0] phy_req_delay = '0;
   logic [3:0] clk_req_delay = '0;
+
+  // Counted so that the log shows how far the start-up sequence got
+  int unsigned phy_requests = 0;
+  int unsigned clk_requests = 0;
+  int unsigned row_commands = 0;
+  logic [$bits(phy_cmd_e)-1:0] row_cmd;
+
+  always @(posedge phy_req[0]) phy_requests++;
+  always @(posedge clk_req) clk_requests++;
+  always @(negedge cclk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      row_cmd = phy_cmd[channel*2*CmdW+CmdLsb+:$bits(phy_cmd_e)];
+      if (!$isunknown(row_cmd) && row_cmd != CMD_NOP) row_commands++;
+    end
+  end
 
   always @(posedge cclk) begin
     phy_req_delay <= {phy_req_delay[2:0], (phy_req === '1)};
@@ -154,12 +180,12 @@ module tb_gls_x;
       .rt_rresp_o    (rt_rresp),
       .rt_rlast_o    (rt_rlast),
       .rt_level_i    (8'hff),
-      .psel_i        (1'b0),
-      .penable_i     (1'b0),
-      .pwrite_i      (1'b0),
-      .paddr_i       ('0),
-      .pwdata_i      ('0),
-      .pstrb_i       ('0),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (1'b1),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       ('1),
       .pprot_i       ('0),
       .prdata_o      (prdata),
       .pready_o      (pready),
@@ -222,12 +248,12 @@ module tb_gls_x;
       .s_rdata_o     (rdata),
       .s_rresp_o     (rresp),
       .s_rlast_o     (rlast),
-      .psel_i        (1'b0),
-      .penable_i     (1'b0),
-      .pwrite_i      (1'b0),
-      .paddr_i       ('0),
-      .pwdata_i      ('0),
-      .pstrb_i       ('0),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (1'b1),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       ('1),
       .pprot_i       ('0),
       .prdata_o      (prdata),
       .pready_o      (pready),
@@ -257,6 +283,7 @@ module tb_gls_x;
   int unsigned check_cycles = 2000;  // cclk cycles checked after that
   int unsigned reset_cycles = 8;  // cclk cycles in reset
   bit checking = 1'b0;
+  bit apb_done = 1'b0;
   int unsigned samples = 0;
   int unsigned unknown = 0;
 
@@ -290,6 +317,32 @@ module tb_gls_x;
     if ($isunknown(wake)) report("wake_o", $sformatf("%b", wake));
   endtask
 
+  task automatic apb_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+    int unsigned waited = 0;
+
+    repeat (4) @(posedge pclk);
+    #1;
+    psel   = 1'b1;
+    paddr  = addr;
+    pwdata = data;
+    @(posedge pclk);
+    #1;
+    penable = 1'b1;
+    do begin
+      @(posedge pclk);
+      waited++;
+    end while (pready !== 1'b1 && waited < ApbTimeout);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (pready === 1'b1) begin
+      apb_done = 1'b1;
+      $display("CTRL write of %h done at %0t ps", data, $time);
+    end else begin
+      $display("CTRL write of %h not answered within %0d pclk cycles", data, ApbTimeout);
+    end
+  endtask
+
   // Each clock samples just after its falling edge, away from every rising
   // edge of the same clock.
   always @(negedge cclk) if (checking) #1 check_outputs();
@@ -321,16 +374,25 @@ module tb_gls_x;
     aresetn = '1;
     $display("reset released at %0t ps", $time);
 
-    repeat (settle_cycles) @(posedge cclk);
-    checking = 1'b1;
-    $display("checking from %0t ps, %0d cclk cycles after release", $time, settle_cycles);
-    repeat (check_cycles) @(posedge cclk);
-    checking = 1'b0;
+    // Starting initialization makes the block run its PHY and clock
+    // generator handshakes, MRWs and REFab inside the checked window.
+    fork
+      begin
+        repeat (settle_cycles) @(posedge cclk);
+        checking = 1'b1;
+        $display("checking from %0t ps, %0d cclk cycles after release", $time, settle_cycles);
+        repeat (check_cycles) @(posedge cclk);
+        checking = 1'b0;
+      end
+      apb_write(CtrlAddr, CtrlInit);
+    join
 
-    $display("phy_req_o %b, phy_ack_i %b, clk_req_o %b, clk_ack_i %b at the end", phy_req, phy_ack,
-             clk_req, clk_ack);
+    $display("PHY requests %0d, clock generator requests %0d, row slot commands %0d", phy_requests,
+             clk_requests, row_commands);
     if (samples == 0) begin
       $display("FAIL gls-x-%s: no sample taken", Variant);
+    end else if (!apb_done) begin
+      $display("FAIL gls-x-%s: the CTRL write was not answered", Variant);
     end else if (unknown != 0) begin
       $display("FAIL gls-x-%s: %0d unknown values in %0d samples", Variant, unknown, samples);
     end else begin
