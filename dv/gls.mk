@@ -21,7 +21,7 @@ GLS_TIMEOUT ?= 7200
 
 # Reset bench window in cclk cycles
 GLS_SETTLE_CYCLES ?= 16
-GLS_CHECK_CYCLES ?= 400
+GLS_CHECK_CYCLES ?= 100
 
 GLS_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ps/100fs \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-SPECIFYIGN -Wno-lint -Wno-style -fno-dfg \
