@@ -606,8 +606,8 @@ Each variant runs two benches:
 
 From ``GLS_SETTLE_CYCLES`` (16) ``cclk`` cycles after the release, the reset
 bench samples the outputs below just after every falling edge of ``cclk``,
-``pclk`` and each port clock, for ``GLS_CHECK_CYCLES`` (100) ``cclk`` cycles. Any X
-or Z fails the run, and so does a ``CTRL`` write that has no ``PREADY``
+``pclk`` and each port clock, for ``GLS_CHECK_CYCLES`` (100) ``cclk`` cycles.
+Any X or Z fails the run, and so does a ``CTRL`` write that has no ``PREADY``
 within 64 ``pclk`` cycles. The log gives the number of PHY requests, clock
 generator requests and row slot commands seen, to show how far
 initialization got.
@@ -639,9 +639,8 @@ A netlist of 520,000 to 640,000 cells is large for both simulators. The
 Verilator build leaves out the data-flow graph optimizations
 (``-fno-dfg``) to save memory, although the saving has not been measured. It
 runs ``GLS_JOBS`` compile jobs, and ``build/gls/<variant>/build.stats`` gives
-its wall time and the peak resident size of its largest process. The C++ compile runs several processes at once,
-so the machine's peak is higher. The Icarus compile of P3RT needed 6.5 GB.
-Note that neither figure counts the other builds on the machine.
+its wall time and the peak resident size of its largest process. The C++
+compile runs several processes at once, so the machine's peak is higher.
 
 Results
 -------
@@ -649,7 +648,7 @@ Results
 The figures come from ``make synth-p4`` and ``make synth-p3rt`` run side by
 side with ``SYN_CORES=2``, and from the ``make gls`` steps named below, on an
 8-core machine shared with two layouts and other builds. Its free memory
-ranged from about 1 GB to 14 GB during the runs.
+ranged from under 1 GB to 16 GB during the runs.
 
 .. list-table::
    :header-rows: 1
@@ -662,39 +661,37 @@ ranged from about 1 GB to 14 GB during the runs.
      - 2,604 s, 525,408, 37
    * - Verilator build (``make gls-build-<variant>``)
      - not started
-     - stopped for lack of memory three times: by us at 5.9 GB, then by the
-       kernel at 5.9 GB and, with ``-fno-dfg``, at 3.5 GB
+     - stopped for lack of memory three times, at 5.9 GB (by hand, to keep
+       memory for the layouts), then by the kernel at 5.9 GB and, with
+       ``-fno-dfg``, at 3.5 GB
    * - ``smoke`` and ``random`` seed 1 in Verilator
      - not run
      - not run
-   * - Icarus compile (``make gls-x-<variant>``)
-     - stopped by the kernel for lack of memory at 2.3 GB
-     - 153 s, 6.5 GB
+   * - Icarus compile (``make gls-x-<variant>``), wall time and peak
+     - 74 s, 7.8 GB
+     - 98 s, 6.5 GB
    * - Reset run with ``+no_reset``
-     - not run
-     - failed as required (unknown values on every port's VALID and READY,
-       the command slots, ``phy_req_o``, ``clk_req_o``, ``irq_o`` and
-       ``wake_o``)
-   * - Reset run, ``GLS_CHECK_CYCLES=100``
-     - not run
-     - passed with no unknown value in 1,823 samples, run time 162 s, 2.4 GB,
-       with every APB input idle (see below)
+     - failed as required, 1,885 unknown values in 145 samples
+     - failed as required, 2,175 unknown values in 145 samples
+   * - Reset run (``make gls-x-<variant>``), 100 cycles
+     - passed, no unknown value in 1,823 samples, 270 s
+     - passed, no unknown value in 1,823 samples, 230 s
+   * - Initialization seen in the reset run
+     - one PHY request, one clock generator request, 12 row slot commands
+     - one PHY request, one clock generator request, 12 row slot commands
 
-The P3RT reset run was made before the bench wrote ``CTRL``, so
-initialization did not start in it. No PHY or clock generator request was
-raised, and the run shows only that the named outputs are known in the idle
-state after reset. The bench as it stands, which starts initialization, has
-not yet run on a netlist. It was compiled in Icarus and run against a stand-in
-whose outputs are undriven, where it failed on Z as it must.
+In the runs with ``+no_reset`` the first reported unknown outputs were the
+VALID and READY outputs of every port (``s_wready_o`` excepted), all four
+command slots, ``phy_wr_valid_o``, ``phy_req_o``, ``clk_req_o``, ``irq_o``
+and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
+sample even there.
 
 The following are open:
 
-- no netlist has been built in Verilator, so ``smoke`` and ``random`` have not
-  run on either variant. The build of P3RT (525,408 cells) never got past
-  Verilator's own passes to the C++ compile, while the two layouts held up to
-  15 GB. We have no measured peak for a complete build;
-- the P4 netlist has not been compiled in Icarus. Its compile was stopped at
-  2.3 GB by the same handler, and the P3RT compile needed 6.5 GB;
+- no netlist has finished its Verilator build, so ``smoke`` and ``random``
+  have not run on either variant. The builds of P3RT (525,408 cells) never got
+  past Verilator's own passes to the C++ compile while the two layouts held up
+  to 15 GB. We have no measured peak for a complete build;
 - no netlist synthesized at reduced sizes was tried. The variant tops take
   only ``APB_ADDR_W`` as a parameter, and the queue depth and the port counts
   are fixed in ``fy_pkg``, so a smaller build needs a change to the RTL.
