@@ -1,9 +1,6 @@
 # NETLIST SIMULATION
-# make gls runs the synthesized netlist of each variant, as make synth-<variant>
-# leaves it under build/syn, in two benches: the top-level testbench in
-# Verilator (GLS_TESTS) and the reset bench of dv/gls in Icarus, started from
-# X. It does not synthesize, and a missing netlist fails the variant. The
-# stdcell models are read where the flow keeps them.
+# The netlists are not rebuilt here, because synthesis takes most of an hour
+# per variant. A missing netlist fails its variant.
 GLS_DIR := $(BUILD)/gls
 GLS_RESULTS := $(GLS_DIR)/results.txt
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
