@@ -748,3 +748,125 @@ above is from the ``make mutant-equiv`` run inside
 with a row that inverts the compare (``>``). It does not pass: the induction
 step fails, the two-cycle base case is too short to reach a difference, and
 sby reports UNKNOWN.
+
+Netlist simulation
+==================
+
+``make gls`` runs the netlist that ``make synth-p4`` and ``make synth-p3rt``
+leave in ``build/syn/results/asap7/<design>/base/1_2_yosys.v``. It does not
+synthesize, so a missing netlist fails the variant. The netlist is read with
+the RVT stdcell models and ``empty.v`` of the ASAP7 platform, where the flow
+keeps them. The register file macros are replaced by our own models in
+``dv/gls`` (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64``), which have the pins of the macros' Liberty and LEF
+views. A macro model writes the bits set in ``wmask_in`` on ``wclk`` and
+reads on ``rclk`` while ``ren_in`` is high, and holds ``rdata_out`` otherwise.
+A read of the word written on the same edge returns X, because the macro does
+not define it. ``fy_ram_1r1w`` bypasses that case.
+
+Each variant runs two benches:
+
+- the top-level testbench in Verilator, built with ``FY_GLS`` defined, on the
+  tests of ``GLS_TESTS`` (``smoke`` and ``random``, seed 1). The covergroups
+  of ``fy_tb_cover.svh`` read core signals that synthesis renames, so that
+  build leaves them out. A run passes as in ``make top-tests``;
+- ``dv/gls/tb_gls_x.sv`` in Icarus, started from X. Every flop and every
+  macro word starts at X. The bench holds every reset low for 8 ``cclk``
+  cycles and releases them together. It holds every AXI input idle and every
+  PHY read input low, and four ``pclk`` cycles after the release it writes
+  ``CTRL`` with ``INIT_EN``, ``REFRESH_EN`` and ``BOOT_SP`` set to SP2, the
+  rate at which it runs ``cclk`` (80 MHz). It answers each PHY and clock
+  generator request four ``cclk`` cycles later without changing the rate, so
+  the initialization sequence runs while the outputs are checked.
+
+From ``GLS_SETTLE_CYCLES`` (16) ``cclk`` cycles after the release, the reset
+bench samples the outputs below just after every falling edge of ``cclk``,
+``pclk`` and each port clock, for ``GLS_CHECK_CYCLES`` (100) ``cclk`` cycles.
+Any X or Z fails the run, and so does a ``CTRL`` write that has no ``PREADY``
+within 64 ``pclk`` cycles. The log gives the number of PHY requests, clock
+generator requests and row slot commands seen, to show how far
+initialization got.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Checked bits
+   * - ``s_awready_o``, ``s_wready_o``, ``s_bvalid_o``, ``s_arready_o``,
+       ``s_rvalid_o``, and on P3RT ``rt_arready_o``, ``rt_rvalid_o``
+     - every port
+   * - ``phy_cmd_o[c][s]``
+     - the ``cmd`` field of each slot
+   * - ``phy_wr_valid_o``, ``phy_req_o``
+     - both channels
+   * - ``clk_req_o``, ``pready_o``, ``irq_o``, ``wake_o``
+     - the bit
+
+Before that run, ``make gls-x-<variant>`` runs the same bench with
+``+no_reset``, which leaves the resets released from time zero, and requires
+that run to fail with unknown outputs. This shows that the check sees the X
+state of the netlist.
+
+Memory and run time
+-------------------
+
+A netlist of 520,000 to 640,000 cells is large for both simulators. The
+Verilator build leaves out the data-flow graph optimizations
+(``-fno-dfg``) to save memory, although the saving has not been measured. It
+runs ``GLS_JOBS`` compile jobs, and ``build/gls/<variant>/build.stats`` gives
+its wall time and the peak resident size of its largest process. The C++
+compile runs several processes at once, so the machine's peak is higher.
+
+Results
+-------
+
+The figures come from ``make synth-p4`` and ``make synth-p3rt`` run side by
+side with ``SYN_CORES=2``, and from the ``make gls`` steps named below, on an
+8-core machine shared with two layouts and other builds. Its free memory
+ranged from under 1 GB to 16 GB during the runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - P4
+     - P3RT
+   * - Synthesis wall time, cells, macros
+     - 3,136 s, 644,638, 46
+     - 2,604 s, 525,408, 37
+   * - Verilator build (``make gls-build-<variant>``)
+     - not started
+     - stopped for lack of memory three times, at 5.9 GB (by hand, to keep
+       memory for the layouts), then by the kernel at 5.9 GB and, with
+       ``-fno-dfg``, at 3.5 GB
+   * - ``smoke`` and ``random`` seed 1 in Verilator
+     - not run
+     - not run
+   * - Icarus compile (``make gls-x-<variant>``), wall time and peak
+     - 74 s, 7.8 GB
+     - 98 s, 6.5 GB
+   * - Reset run with ``+no_reset``
+     - failed as required, 1,885 unknown values in 145 samples
+     - failed as required, 2,175 unknown values in 145 samples
+   * - Reset run (``make gls-x-<variant>``), 100 cycles
+     - passed, no unknown value in 1,823 samples, 270 s
+     - passed, no unknown value in 1,823 samples, 230 s
+   * - Initialization seen in the reset run
+     - one PHY request, one clock generator request, 12 row slot commands
+     - one PHY request, one clock generator request, 12 row slot commands
+
+In the runs with ``+no_reset`` the first reported unknown outputs were the
+VALID and READY outputs of every port (``s_wready_o`` excepted), all four
+command slots, ``phy_wr_valid_o``, ``phy_req_o``, ``clk_req_o``, ``irq_o``
+and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
+sample even there.
+
+The following are open:
+
+- no netlist has finished its Verilator build, so ``smoke`` and ``random``
+  have not run on either variant. The builds of P3RT (525,408 cells) never got
+  past Verilator's own passes to the C++ compile while the two layouts held up
+  to 15 GB. We have no measured peak for a complete build;
+- no netlist synthesized at reduced sizes was tried. The variant tops take
+  only ``APB_ADDR_W`` as a parameter, and the queue depth and the port counts
+  are fixed in ``fy_pkg``, so a smaller build needs a change to the RTL.
