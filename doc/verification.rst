@@ -77,6 +77,25 @@ Units
        ``c_write_end_no_eligible``
      - ``unit-sched`` (``dir_c``, ``mix``), ``top-perf-rand``,
        ``top-switch-loaded``
+   * - Scheduler: bounded write drain ahead of urgent reads (review cases
+       D1 to D3)
+     - ``fy_sched_dir.c_drain_turn_writes``, ``c_drain_turn_cycles``
+     - ``unit-sched`` (``drain_d1``, ``drain_d2``, ``drain_d3``),
+       ``top-p3rt-drain-same-bank``, ``top-p3rt-drain-turn``,
+       ``top-p3rt-drain-one-bank``, ``top-p3rt-rt-drain-share``
+   * - Deadlines kept only for requests admitted within budget
+     - qos and mapq lines and branches
+     - ``unit-qos``, ``unit-mapq`` (``budget``), ``top-p3rt-rt-over-budget``
+   * - Watermark and drain register rules (review case D5)
+     - regs lines and branches
+     - ``unit-regs``, ``top-drain-regs``, ``top-p3rt-drain-regs``,
+       ``top-stress-watermark``, ``top-p3rt-stress-watermark``
+   * - Switch or step-down past the settle bound refused, tXSR against
+       tREFIpb
+     - fsw lines and branches
+     - ``unit-fsw`` (``refuse``), ``unit-regs``, ``top-switch-refused``,
+       ``top-p3rt-switch-refused``, ``top-switch-refedge-hold``,
+       ``top-switch-refedge-drain``, ``top-stress``
    * - Scheduler: deadline escalation
      - ``fy_sched_pick.c_urgent_force_pre``, ``fy_sched_dir.c_owner_turn``
      - ``unit-qos`` (``rt_urgent``), ``top-p3rt-rt-latency``,
