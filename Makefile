@@ -165,8 +165,7 @@ clean:
 # synth-p3rt, which take the variant tops whole. synth-unit takes
 # UNIT=<module> and, optionally, UNIT_PARAMS="NAME=VALUE ...". pnr lays out
 # each design in PNR_DESIGNS from scratch, as the module PNR_TOP_<design>
-# (the design itself by default) with parameters from PNR_PARAMS_<design> and
-# an estimated clock insertion delay in ps from PNR_LATENCY_<design>.
+# (the design itself by default) with parameters from PNR_PARAMS_<design>.
 SYN_DIR := $(BUILD)/syn
 SYN_CORES ?= 2
 UNIT ?=
@@ -179,10 +178,6 @@ PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
 # fy_regs has 46,169 cells with four ports, so it is laid out with two.
 PNR_PARAMS_fy_regs ?= NUM_PORTS=2
-PNR_LATENCY_fy_refresh ?= 65
-PNR_LATENCY_fy_fsw ?= 110
-PNR_LATENCY_fy_rdret ?= 115
-PNR_LATENCY_fy_qos ?= 230
 # fy_sched has 63,434 cells at 48 entries, so the two queue units are laid
 # out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16
@@ -233,8 +228,7 @@ synth-unit:
 
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
 
-PNR_FLOW = $(SYN_FLOW) FY_NAME=$* FY_TOP=$(or $(PNR_TOP_$*),$*) FY_PARAMS="$(PNR_PARAMS_$*)" \
-	$(if $(PNR_LATENCY_$*),FY_LATENCY=$(PNR_LATENCY_$*))
+PNR_FLOW = $(SYN_FLOW) FY_NAME=$* FY_TOP=$(or $(PNR_TOP_$*),$*) FY_PARAMS="$(PNR_PARAMS_$*)"
 
 pnr-%:
 	@mkdir -p $(SYN_DIR)

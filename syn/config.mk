@@ -60,13 +60,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
-# A unit gets its die sized from its pin count where that is the larger, and
-# its ports are timed against its estimated clock insertion delay (see the
-# SDC). Hold is repaired on estimated parasitics, so a margin is kept for the
+# A unit gets its die sized from its pin count where that is the larger.
+# Hold is repaired on estimated parasitics, so a margin is kept for the
 # extracted ones, which have come out up to 20 ps worse at the fast corner.
 ifeq ($(filter fy_lpddrc_%,$(FY_TOP)),)
-FY_LATENCY ?= 130
-export FY_CLOCK_LATENCY = $(FY_LATENCY)
 export PRE_FLOORPLAN_TCL = $(FY_ROOT)/syn/floorplan.tcl
 export HOLD_SLACK_MARGIN = 25
 # The floorplan step does not see the pin placer's own variables.

@@ -123,45 +123,52 @@ foreach port [get_ports *] {
 
 # PORT CLOCKS
 # The blocks around a unit launch and capture on the same clock tree as the
-# unit, so a unit's ports are timed against a virtual copy of each clock,
-# whose source latency is the unit's estimated insertion delay
-# (FY_CLOCK_LATENCY, in ps). Until the tree is built the real clock carries
-# the same estimate as ideal latency, so the port budgets before and after
-# clock tree synthesis are alike. One latency serves both corners while the
-# tree is about twice as slow at WC as at BC, so the estimate is the mean of
-# the two. Inputs then carry the error in hold at WC and outputs at BC. A
-# variant top keeps its ports on the real clocks with no latency, because the
-# system around it has a tree of its own.
-set port_latency 0
-if {[info exists ::env(FY_CLOCK_LATENCY)] && $::env(FY_CLOCK_LATENCY) ne ""} {
-  set port_latency $::env(FY_CLOCK_LATENCY)
-}
-set port_clocks [dict create]
+# unit, so a unit's port delays are given against the clock pin of one of its
+# own registers, and each corner then follows its own insertion delay. The
+# first rising-edge register clock pin by name is taken, so that every stage
+# picks the same one. No ideal latency is set before clock tree synthesis,
+# because it would move the reference pin and the registers alike. A variant
+# top keeps its ports on the real clocks with no latency, because the system
+# around it has a tree of its own. A clock with no register of its own has
+# its ports timed against the clock edge.
+set is_unit [expr {![string match fy_lpddrc_* [current_design]]}]
+set reference_pins [dict create]
 dict for {clock period} $clock_periods {
-  if {$port_latency > 0} {
-    create_clock -name ${clock}_ports -period $period
-    set_clock_latency -source $port_latency [get_clocks ${clock}_ports]
-    set_clock_latency $port_latency [get_clocks $clock]
-    dict set port_clocks $clock ${clock}_ports
-  } else {
-    dict set port_clocks $clock $clock
+  if {!$is_unit} {
+    continue
   }
+  set clock_pins [lsort [lmap pin [all_registers -rise_clock [get_clocks $clock] \
+    -edge_triggered -clock_pins] {get_full_name $pin}]]
+  if {[llength $clock_pins] > 0} {
+    dict set reference_pins $clock [get_pins [lindex $clock_pins 0]]
+    puts "port delays of $clock against [lindex $clock_pins 0]"
+  } else {
+    puts "no register on $clock, so its port delays are against the clock edge"
+  }
+}
+
+proc fy_delay_clock {clock} {
+  global reference_pins
+  if {[dict exists $reference_pins $clock]} {
+    return [list -clock $clock -reference_pin [dict get $reference_pins $clock]]
+  }
+  return [list -clock $clock]
 }
 
 # INPUT AND OUTPUT DELAYS
 dict for {clock ports} $domain_inputs {
   set period [dict get $clock_periods $clock]
-  set port_clock [dict get $port_clocks $clock]
-  set_input_delay -clock $port_clock -max [expr {$period * $io_share}] $ports
-  set_input_delay -clock $port_clock -min $input_delay_min $ports
+  set delay_clock [fy_delay_clock $clock]
+  set_input_delay {*}$delay_clock -max [expr {$period * $io_share}] $ports
+  set_input_delay {*}$delay_clock -min $input_delay_min $ports
   set_driving_cell -lib_cell $port_driver -pin Y $ports
 }
 
 dict for {clock ports} $domain_outputs {
   set period [dict get $clock_periods $clock]
-  set port_clock [dict get $port_clocks $clock]
-  set_output_delay -clock $port_clock -max [expr {$period * $io_share}] $ports
-  set_output_delay -clock $port_clock -min [expr {-$output_hold}] $ports
+  set delay_clock [fy_delay_clock $clock]
+  set_output_delay {*}$delay_clock -max [expr {$period * $io_share}] $ports
+  set_output_delay {*}$delay_clock -min [expr {-$output_hold}] $ports
   set_load $port_load $ports
 }
 
@@ -171,8 +178,8 @@ dict for {clock ports} $domain_outputs {
 # groups is timed. Note that this also leaves the skew between the bits of a
 # gray-coded FIFO pointer unchecked.
 set clock_groups {}
-dict for {clock port_clock} $port_clocks {
-  lappend clock_groups -group [lsort -unique [list $clock $port_clock]]
+foreach clock [dict keys $clock_periods] {
+  lappend clock_groups -group $clock
 }
 if {[dict size $clock_periods] > 1} {
   set_clock_groups -asynchronous {*}$clock_groups

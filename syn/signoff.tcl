@@ -38,12 +38,8 @@ foreach corner {WC BC} {
 }
 
 # CLOCK INSERTION DELAY
-# The smallest and largest latency to a register of each clock, to set the
-# unit's estimate in the SDC by. Virtual clocks have no tree.
+# The smallest and largest latency to a register of each clock.
 foreach clock [all_clocks] {
-  if {[llength [get_property $clock sources]] == 0} {
-    continue
-  }
   foreach corner {WC BC} {
     sta::redirect_string_begin
     report_clock_latency -clock $clock -scene $corner -digits 1
