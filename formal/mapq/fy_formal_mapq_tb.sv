@@ -14,6 +14,7 @@ module fy_formal_mapq_tb;
 
   ctrl_cfg_t                                 cfg;
   logic                                      adm_valid;
+  logic                                      adm_in_budget;
   mem_req_t                                  adm;
   logic                                      hold;
   logic                                      col_valid;
@@ -32,24 +33,25 @@ module fy_formal_mapq_tb;
   fy_formal_mapq #(
       .DEPTH(DEPTH)
   ) u_harness (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .adm_valid_i  (adm_valid),
-      .adm_i        (adm),
-      .hold_i       (hold),
-      .col_valid_i  (col_valid),
-      .col_idx_i    (col_idx),
-      .done_valid_i (done_valid),
-      .done_idx_i   (done_idx),
-      .rearm_valid_i(rearm_valid),
-      .rearm_idx_i  (rearm_idx),
-      .row_cmd_i    (row_cmd),
-      .bank_open_i  (bank_open),
-      .bank_row_i   (bank_row),
-      .space_gen_o  (space_gen),
-      .space_rt_o   (space_rt),
-      .entry_o      (entry)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .adm_valid_i    (adm_valid),
+      .adm_i          (adm),
+      .adm_in_budget_i(adm_in_budget),
+      .hold_i         (hold),
+      .col_valid_i    (col_valid),
+      .col_idx_i      (col_idx),
+      .done_valid_i   (done_valid),
+      .done_idx_i     (done_idx),
+      .rearm_valid_i  (rearm_valid),
+      .rearm_idx_i    (rearm_idx),
+      .row_cmd_i      (row_cmd),
+      .bank_open_i    (bank_open),
+      .bank_row_i     (bank_row),
+      .space_gen_o    (space_gen),
+      .space_rt_o     (space_rt),
+      .entry_o        (entry)
   );
 
   // DRIVERS
@@ -77,20 +79,22 @@ module fy_formal_mapq_tb;
     int start;
     int i;
     #1;
-    adm_valid   = 1'b0;
-    col_valid   = 1'b0;
-    done_valid  = 1'b0;
+    adm_valid = 1'b0;
+    adm_in_budget = 1'b0;
+    col_valid = 1'b0;
+    done_valid = 1'b0;
     rearm_valid = 1'b0;
     if (rst_n) begin
       // admission, granted on last cycle's space
       if (grant_q) begin
-        adm_valid    = 1'b1;
-        adm          = '0;
-        adm.write    = ($urandom_range(0, 99) < 45);
-        adm.port     = PORT_W'($urandom);
-        adm.slot     = ROB_SLOT_W'($urandom);
-        adm.baddr    = random_block();
-        adm.deadline = DEADLINE_W'($urandom_range(0, 3));
+        adm_valid     = 1'b1;
+        adm           = '0;
+        adm.write     = ($urandom_range(0, 99) < 45);
+        adm.port      = PORT_W'($urandom);
+        adm.slot      = ROB_SLOT_W'($urandom);
+        adm.baddr     = random_block();
+        adm.deadline  = DEADLINE_W'($urandom_range(0, 3));
+        adm_in_budget = 1'($urandom_range(0, 1));
         count_admit++;
       end
       hold = ($urandom_range(0, 999) < 5) || (hold && ($urandom_range(0, 99) < 95));
