@@ -78,7 +78,9 @@ make coverage-report
 
 CI (`.ci/run`) runs these two, then `make mutants` and `make formal-sim`,
 with `make formal` side by side in the background. Plain `make lint test
-elab` runs the same tests without coverage points.
+elab` runs the same tests without coverage points. A clean-clone run of
+`.ci/run` took 62 minutes (3,735 s) on an 8-core machine that was also
+running a layout and a netlist build.
 
 `make test` runs every unit and top-level test, four at a time, and ends with
 a line `N passed, N failed`. A test in the known-issues list below still runs
@@ -127,7 +129,7 @@ stated.
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel), measured before the drain and settle changes | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
-| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.5% of lines and 98.2% of branches in total, lowest unit refresh at 96.5% of lines and qos at 94.1% of branches, every test plan point hit, measured before the last merge (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.5% of lines and 98.1% of branches in total, lowest unit refresh at 96.5% of lines and qos at 94.1% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release | every control output known | P4 and P3RT: no X or Z in 1,823 samples | `make gls` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
@@ -254,7 +256,3 @@ yet built, with its reason.
 - The scheduler registers the refresh requests, so an urgent refresh has
   tREFIpb minus one cycle to be served, and no refresh is served in the
   first cycle of a refresh hold.
-- The coverage figures were measured on the tree before the drain, budget,
-  sequencer and port changes were merged, from a run in which three unit
-  bench builds hit an earlier build limit and were rerun by hand into the
-  same data.
