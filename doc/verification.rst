@@ -369,13 +369,10 @@ the report.
 Results
 -------
 
-The figures below were measured by ``make coverage-report`` on the data of
-one pass of every test with ``COVERAGE=1``. The pass was started as
-``make coverage JOBS=2 COV_TEST_JOBS=4``. Three unit bench builds of it
-(``unit-fsw``, ``unit-regs`` and ``unit-mapq``) were cut at the earlier build
-limit of 1,200 s, so those units and the top-level tests were then run with
-``make unit-fsw``, ``make unit-tests`` and ``make top-tests`` into the same
-data folder.
+The figures below were measured by ``make coverage-report`` in a clean-clone
+run of ``.ci/run``, on the data of one pass of every test with
+``COVERAGE=1`` (83 passed, 0 failed, the two tests of the known-issues list
+not counted).
 
 .. list-table::
    :header-rows: 1
@@ -391,19 +388,19 @@ data folder.
      - 158 / 159
      - 99.4
    * - qos
-     - 150 / 151
+     - 152 / 153
      - 99.3
      - 32 / 34
      - 94.1
    * - mapq
-     - 177 / 177
+     - 178 / 178
      - 100.0
-     - 41 / 42
-     - 97.6
+     - 43 / 44
+     - 97.7
    * - sched
-     - 620 / 620
+     - 672 / 672
      - 100.0
-     - 156 / 157
+     - 172 / 173
      - 99.4
    * - refresh
      - 55 / 57
@@ -416,45 +413,33 @@ data folder.
      - 30 / 30
      - 100.0
    * - fsw
-     - 482 / 489
-     - 98.6
-     - 195 / 203
-     - 96.1
+     - 518 / 525
+     - 98.7
+     - 205 / 214
+     - 95.8
    * - regs
-     - 369 / 371
+     - 382 / 384
      - 99.5
-     - 144 / 146
-     - 98.6
+     - 148 / 150
+     - 98.7
    * - common
-     - 102 / 102
+     - 110 / 110
      - 100.0
-     - 30 / 30
+     - 34 / 34
      - 100.0
    * - core and top
-     - 25 / 25
+     - 26 / 26
      - 100.0
      - 2 / 2
      - 100.0
    * - total
-     - 2,423 / 2,435
+     - 2,536 / 2,548
      - 99.5
-     - 808 / 823
-     - 98.2
+     - 844 / 860
+     - 98.1
 
-Every cover point of the test plan was hit, ``c_switch_ref_limit_wr_high``
-30 times. Every unit and the total meet the target. The target still failed,
-for two reasons outside coverage:
-
-- ``top-reset-apb`` fails on the reset value of WATERMARK, which now holds
-  DRAIN_MIN and DRAIN_CYCLES as well, so its run stops and leaves no data
-  file.
-- ``unit-regs`` fails its register checks on the same register in every
-  run. Its figures above include all six runs of both port counts, which
-  were run directly after the first failure had stopped the target.
-
-Note that ``--coverage-line`` puts no point on a continuous assignment, so
-the line counts cover procedural code only. The core and top-level modules
-are mostly such wiring, which is why they count 25 lines.
+Every cover point of the test plan was hit, and every unit and the total
+meet the target.
 
 Cost of coverage
 ----------------
