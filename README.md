@@ -166,7 +166,7 @@ with the 256-bit datapath and every clock kept.
 |---|---|---|---|---|---|---|---|---|
 | fy_refresh | 393 | full | +950.4 / +1,106.9 | +46.6 / +47.2 | 0 | 7 min | pass | `make pnr-fy_refresh` |
 | fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
-| fy_qos | 12,497 | `NUM_PORTS=4` | not finished | not finished | not finished | | not finished | `make pnr-fy_qos` |
+| fy_qos | 12,154 | `NUM_PORTS=4` | +347.5 / +843.7 | +45.1 / +37.2 | 0 | 144 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,455 | full | not run on this RTL | | | | not run | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | not run on this RTL | | | | not run | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
@@ -174,17 +174,18 @@ with the 256-bit datapath and every clock kept.
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
 
-The fy_refresh and fy_mapq rows were laid out on the RTL before the drain,
-budget, sequencer and port changes of this release; fy_refresh is unchanged
-by them. The real-time port row is fy_port as P3RT instantiates it
+The fy_refresh, fy_mapq and fy_qos rows were laid out on the RTL before the
+drain, budget, sequencer and port changes of this release; fy_refresh is
+unchanged by them. The detailed route of fy_qos was stopped once by the
+machine's memory limit while other builds ran, and restarted from its global
+route; its run time adds both parts. The real-time port row is fy_port as P3RT instantiates it
 (`PORT_ID=2`, `READ_ONLY=1`, `USE_ARUSER=1`) at the sizes of
 `PNR_PARAMS_fy_port_rt`. Under the earlier SDC, which timed ports against one
 estimated insertion delay for both corners, fy_fsw and fy_rdret passed with
 fast-corner hold margins of +9.3 and +3.5 ps, and fy_qos stopped in clock
 tree synthesis with hold at -30.5 ps. With the reference pin fy_refresh kept
-+47.2 ps of fast-corner hold with no hold buffer, and fy_qos needed 62 hold
-buffers at clock tree synthesis against 3,916, but its detailed route was
-stopped by the machine's memory limit and has not finished.
++47.2 ps of fast-corner hold with no hold buffer, and fy_qos passed with 62
+hold buffers at clock tree synthesis against 3,916.
 
 ## Known issues
 
@@ -216,13 +217,12 @@ yet built, with its reason.
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
   `make unit-sched` does.
-- `make pnr`: only fy_refresh and fy_mapq have passed under the SDC with the
-  reference pin. The detailed route of fy_qos was stopped by the machine's
-  memory limit while other builds ran, and fy_regs, fy_sched, fy_fsw,
-  fy_rdret, fy_port and the real-time port have not been laid out. The
-  reference is one register clock pin, so the skew within a unit (164 to
-  234 ps of WC insertion delay on fy_mapq) shows as a change in the port
-  budget of the other registers.
+- `make pnr`: fy_refresh, fy_mapq and fy_qos pass under the SDC with the
+  reference pin, on the RTL before this release's unit changes. fy_regs,
+  fy_sched, fy_fsw, fy_rdret, fy_port and the real-time port have not been
+  laid out on it. The reference is one register clock pin, so the skew
+  within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows as a
+  change in the port budget of the other registers.
 - `make gls`: the reset check from X passes on both netlists, but no
   Verilator build of either netlist has finished, so `smoke` and `random`
   have not run on a netlist. The P3RT build was stopped three times by the
