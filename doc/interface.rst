@@ -878,20 +878,21 @@ Registers
 
 Registers are 32 bits wide. Reads of an address not listed return zero with
 ``PSLVERR``, and writes to it are ignored with ``PSLVERR``. Writes to
-read-only fields are ignored. A write to the timing or MRW table of a set point
-is refused with ``PSLVERR`` while that table is locked by a switch or
-initialization, or when it belongs to the active set point after
+read-only fields are ignored, and bits that no field holds read as zero and
+ignore writes, all without ``PSLVERR``. A write to the timing or MRW table of
+a set point is refused with ``PSLVERR`` while that table is locked by a switch
+or initialization, or when it belongs to the active set point after
 ``STATUS.INIT_DONE``. Three more writes are refused with ``PSLVERR`` and leave
 every register as it was:
 
-- a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
+- a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written).
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 3 greater than 7 times tREFIpb, with a tXSR of 0 taken as 1. A
   tREFIpb of 0 is therefore always refused.
-- a ``WATERMARK`` or ``PAGE`` write after which WR_LOW < WR_HIGH <= 48 -
-  RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW or DRAIN_CYCLES > 0 no longer
-  holds, with the fields taken after the byte strobes are applied (the
-  watermark rule).
+- a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
+  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0
+  no longer holds, with the fields taken after the byte strobes are applied
+  (the watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -924,12 +925,12 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - CMD
      - WO
      - [1:0] OP (1 switch, 2 self-refresh entry, 3 self-refresh exit), [5:4] SP.
-       Refused with ``PSLVERR`` while CMD_PENDING is set
+       Reads as zero. Refused with ``PSLVERR`` while CMD_PENDING is set
    * - 0x00C
      - INT_STATUS
      - W1C
      - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED, [4]
-       SWITCH_REFUSED
+       SWITCH_REFUSED (0)
    * - 0x010
      - INT_ENABLE
      - RW
@@ -999,7 +1000,7 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - [31:0] read errors of channel 1 since controller reset
 
 Per port ``p`` (0 to 3) at ``0x100 + 0x80 * p``. The registers of a port that
-the variant does not have read as zero and ignore writes.
+the variant does not have read as zero and ignore writes without ``PSLVERR``.
 
 .. list-table::
    :header-rows: 1
