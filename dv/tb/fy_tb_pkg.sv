@@ -23,4 +23,5 @@ package fy_tb_pkg;
   `include "fy_tests_switch_bound.svh"
   `include "fy_tests_stress.svh"
   `include "fy_tests_refresh.svh"
+  `include "fy_tests_regs.svh"
 endpackage

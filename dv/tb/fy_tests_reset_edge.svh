@@ -247,6 +247,6 @@ function automatic fy_test fy_make_reset_edge_test(string name, fy_tb_env env);
       ctrl_edge = new(env);
       return ctrl_edge;
     end
-    default: return null;
+    default: return fy_make_regs_test(name, env);
   endcase
 endfunction
