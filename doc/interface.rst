@@ -930,7 +930,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - INT_STATUS
      - W1C
      - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED, [4]
-       SWITCH_REFUSED (0)
+       SWITCH_REFUSED (0). An event that meets a clear of its bit leaves the
+       bit set
    * - 0x010
      - INT_ENABLE
      - RW

@@ -1,9 +1,8 @@
 // REGISTER MAP
-// Every register of the interface specification at its reset value, every
-// writable field at all ones and all zeros, the refused combinations, and
-// the bits that no field holds. The expected values are those of the
-// specification's register tables, kept here as a shadow of the whole map
-// and compared in full after each group of writes.
+// The expected values come from the register tables of the interface
+// specification. They are kept as a shadow of the whole map, which is read
+// back in full after each group of writes to catch a write that lands in the
+// wrong register.
 class fy_test_reg_map extends fy_test;
   localparam logic [11:0] REG_CMD_WORD = 12'h008;
   localparam logic [11:0] REG_INT_STATUS = 12'h00C;
@@ -164,8 +163,8 @@ class fy_test_reg_map extends fy_test;
 
   // CHECKS
   function string describe(logic [11:0] addr);
-    return reg_name.exists(addr) ? $sformatf("%s (%03h)", reg_name[addr], addr)
-        : $sformatf("%03h", addr);
+    return reg_name.exists(addr) ? $sformatf("%s (%03h)", reg_name[addr], addr) :
+        $sformatf("%03h", addr);
   endfunction
 
   task check(logic [11:0] addr, string when);
@@ -173,10 +172,12 @@ class fy_test_reg_map extends fy_test;
     env.reg_read(addr, value);
     reads_checked++;
     if (((value ^ expected[addr]) & known[addr]) !== 0) begin
+      string name;
+      name = describe(addr);
       fy_tb_log::error("reg-map", $sformatf(
                        "%s: %s reads %08h, expected %08h in bits %08h",
                        when,
-                       describe(addr),
+                       name,
                        value,
                        expected[addr],
                        known[addr]
@@ -189,8 +190,7 @@ class fy_test_reg_map extends fy_test;
   endtask
 
   // A write the specification accepts. The register then reads readback.
-  task accept(logic [11:0] addr, logic [31:0] data, logic [31:0] readback,
-              logic [3:0] strb = 4'hF);
+  task accept(logic [11:0] addr, logic [31:0] data, logic [31:0] readback, logic [3:0] strb = 4'hF);
     bit slverr;
     env.apb.write(addr, data, slverr, strb);
     writes_checked++;
@@ -208,13 +208,11 @@ class fy_test_reg_map extends fy_test;
     env.apb.write(addr, data, slverr, strb);
     refusals_checked++;
     if (!slverr) begin
-      fy_tb_log::error("reg-map", $sformatf(
-                       "write of %08h (strobes %04b) to %s: no PSLVERR, refused by %s",
-                       data,
-                       strb,
-                       describe(addr),
-                       rule
-                       ));
+      string name;
+      name = describe(addr);
+      fy_tb_log::error(
+          "reg-map", $sformatf(
+          "write of %08h (strobes %04b) to %s: no PSLVERR, refused by %s", data, strb, name, rule));
     end
     check(addr, $sformatf("after the refused write of %08h (%s)", data, rule));
   endtask
@@ -239,8 +237,8 @@ class fy_test_reg_map extends fy_test;
   task check_irq(logic level, string when);
     wait_pclk(2);
     if (env.apb_vif.irq !== level) begin
-      fy_tb_log::error("reg-map", $sformatf("%s: irq_o is %b, expected %b", when, env.apb_vif.irq,
-                                            level));
+      fy_tb_log::error("reg-map", $sformatf(
+                       "%s: irq_o is %b, expected %b", when, env.apb_vif.irq, level));
     end
   endtask
 
@@ -442,8 +440,8 @@ class fy_test_reg_map extends fy_test;
     logic [31:0] status;
     poll(REG_STATUS, StatusCmdPending, 0, 20us, status);
     if ((status & StatusCmdPending) != 0) begin
-      fy_tb_log::error("reg-map", $sformatf("STATUS.CMD_PENDING still set after 20 us, STATUS %08h",
-                                            status));
+      fy_tb_log::error("reg-map", $sformatf(
+                       "STATUS.CMD_PENDING still set after 20 us, STATUS %08h", status));
     end
   endtask
 
@@ -530,7 +528,8 @@ class fy_test_reg_map extends fy_test;
     accept(REG_CTRL, env.ctrl_value, env.ctrl_value);
     poll(REG_STATUS, StatusInitDone, StatusInitDone, env.init_timeout, status);
     if ((status & StatusInitDone) == 0) begin
-      fy_tb_log::error("reg-map", $sformatf("STATUS.INIT_DONE not set after %0t", env.init_timeout));
+      fy_tb_log::error("reg-map", $sformatf("STATUS.INIT_DONE not set after %0t", env.init_timeout
+                       ));
       env.finish();
     end
 
@@ -606,7 +605,8 @@ class fy_test_reg_map extends fy_test;
 
     poll(REG_STATUS, StatusSwitchBusy | StatusCmdPending, 0, 400us, status);
     if ((status & (StatusSwitchBusy | StatusCmdPending)) != 0) begin
-      fy_tb_log::error("reg-map", $sformatf("switch not finished after 400 us, STATUS %08h", status));
+      fy_tb_log::error("reg-map", $sformatf("switch not finished after 400 us, STATUS %08h", status
+                       ));
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) env.phy[ch].ack_delay_cycles = 4;
   endtask
