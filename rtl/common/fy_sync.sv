@@ -44,8 +44,10 @@ module fy_sync #(
   // chosen instances so that a changed input resolves one cycle late at
   // random, as a metastable first stage can, but never twice in a row. The
   // whole word is held, so the output is always a value the input had.
+  // always_late makes every change resolve one cycle late, for directed cases.
 `ifdef FY_SYNC_RANDOM_DELAY
   logic random_delay = 1'b0;
+  logic always_late = 1'b0;
   logic coin_q;
   logic late_q;
 
@@ -59,7 +61,7 @@ module fy_sync #(
     end
   end
 
-  assign late = random_delay && coin_q && !late_q && (d_i != stage_q[0]);
+  assign late = (always_late || (random_delay && coin_q)) && !late_q && (d_i != stage_q[0]);
 `else
   assign late = 1'b0;
 `endif

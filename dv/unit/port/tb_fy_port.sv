@@ -291,6 +291,8 @@ module tb_fy_port;
     int unsigned error_beats;
     logic reset_hit;  // outstanding across a controller reset
     logic accepted;
+    int unsigned down_edge;  // aclk edge of the handshake in a controller reset, or zero
+    int unsigned b_count;
     longint unsigned ar_cycle;  // aclk cycle of the AR handshake
   endclass
 
@@ -341,6 +343,10 @@ module tb_fy_port;
     int unsigned pick;
     t = new();
     t.write = write;
+    t.accepted = 1'b0;
+    t.reset_hit = 1'b0;
+    t.down_edge = 0;
+    t.b_count = 0;
     t.id = $urandom_range(id_range - 1);
     pick = $urandom_range(99);
     t.size = chance(60) ? 5 : $urandom_range(5);
@@ -435,6 +441,8 @@ module tb_fy_port;
   int unsigned n_nested_resets = 0;
   int unsigned n_stopped_resets = 0;
   int unsigned n_short_resets = 0;
+  int unsigned n_window_ar[4] = '{default: 0};  // taken on aclk edge n of a controller reset
+  int unsigned n_window_aw[4] = '{default: 0};
   int unsigned max_reads = 0;
   int unsigned max_writes = 0;
   int unsigned stream_r_beats = 0;
@@ -655,6 +663,8 @@ module tb_fy_port;
         if (old_inflight != 0) fail("AR accepted before the reads of a port reset drained");
         t.accepted  = 1'b1;
         t.reset_hit = down_cycles != 0;
+        t.down_edge = down_cycles;
+        if (down_cycles != 0) n_window_ar[down_cycles]++;
         model_ar(t);
         rd_by_id[t.id].push_back(t);
         begin
@@ -664,7 +674,8 @@ module tb_fy_port;
           if (open > ReadLimit) fail($sformatf("%0d reads outstanding", open));
           if (open > max_reads) max_reads = open;
         end
-        for (int n = 0; n <= t.len; n++) begin
+        // A read taken after the controller reset fell must never reach DRAM.
+        for (int n = 0; n <= t.len && down_cycles == 0; n++) begin
           if (t.pass[n] || t.either[n]) begin
             rd_expect[t.block[n]].push_back(UseAruser ? t.user : port_deadline);
           end
@@ -693,6 +704,8 @@ module tb_fy_port;
         if (old_inflight != 0) fail("AW accepted before the reads of a port reset drained");
         t.accepted  = 1'b1;
         t.reset_hit = down_cycles != 0;
+        t.down_edge = down_cycles;
+        if (down_cycles != 0) n_window_aw[down_cycles]++;
         wr_order.push_back(t);
         if (wr_order.size() > MAX_WRITES)
           fail($sformatf("%0d writes outstanding", wr_order.size()));
@@ -747,6 +760,10 @@ module tb_fy_port;
           fail($sformatf("RLAST %0b on beat %0d of %0d", r.last, k, t.len));
         if (r.resp == RESP_OKAY) begin
           if (!t.pass[k] && !t.either[k]) fail($sformatf("OKAY for a beat outside the regions"));
+          if (t.down_edge != 0) begin
+            fail($sformatf(
+                 "OKAY for a read taken on aclk edge %0d of a controller reset", t.down_edge));
+          end
           if (r.data != block_data(t.block[k])) begin
             fail($sformatf("R data mismatch ID %0d beat %0d block %h", r.id, k, t.block[k]));
           end
@@ -786,6 +803,14 @@ module tb_fy_port;
         t = wr_order.pop_front();
         if (int'(b.id) != t.id) fail($sformatf("BID %0d, expected %0d", b.id, t.id));
         if (t.beats_done != t.len + 1) fail("B before the last W beat");
+        t.b_count++;
+        if (t.down_edge != 0 && b.resp != RESP_SLVERR) begin
+          fail($sformatf(
+               "BRESP %0d for a write taken on aclk edge %0d of a controller reset",
+               b.resp,
+               t.down_edge
+               ));
+        end
         if (t.reset_hit) begin
           if (b.resp == RESP_SLVERR) n_b_flush++;
           if (b.resp != RESP_SLVERR && b.resp != RESP_OKAY) fail("BRESP neither OKAY nor SLVERR");
@@ -1291,6 +1316,122 @@ module tb_fy_port;
     traffic(40);
   endtask
 
+  // ADDRESS ON THE THIRD EDGE OF A CONTROLLER RESET
+  // An AR and an AW are presented for the third aclk edge after cresetn
+  // falls. With the reset notice resolving one cycle late the port takes
+  // them there, and they must be answered with SLVERR before the reset ends.
+  // With the notice in time they must wait and become the first accesses
+  // after the reset. A second pair is presented across the release, whose
+  // notice resolves in the same way.
+  int unsigned n_third_late = 0;
+  int unsigned n_third_nominal = 0;
+
+  task automatic ctrl_reset_third_edge(input logic late);
+    axi_txn ar_third;
+    axi_txn aw_third;
+    axi_txn ar_after;
+    axi_txn aw_after;
+    int unsigned guard;
+`ifdef TB_METASTABILITY
+    u_dut.u_reset.u_a_ctrl_sync.random_delay = 1'b0;
+    u_dut.u_reset.u_a_ctrl_sync.always_late  = late;
+`else
+    if (late) fail("a late reset notice needs the metastability build");
+`endif
+    wait_aclk($urandom_range(40, 10));
+    #1;
+    ctrl_reset_begin();
+
+    // PRESENT FOR THE THIRD EDGE
+    @(posedge aclk);
+    #1;
+    ar_third = new_txn(1'b0);
+    ar_pending.push_back(ar_third);
+    if (!ReadOnly) begin
+      aw_third = new_txn(1'b1);
+      aw_pending.push_back(aw_third);
+    end
+    force_issue = 1'b1;
+    @(posedge aclk);
+    #1;
+    if (ar_third.accepted || !ar_valid || (!ReadOnly && (aw_third.accepted || !aw_valid))) begin
+      fail("third-edge access not presented");
+    end
+    @(posedge aclk);
+    #1;
+    if (down_cycles != 3) fail($sformatf("third edge counted as %0d", down_cycles));
+
+    // TAKEN AND ANSWERED, OR HELD
+    if (late) begin
+      if (!ar_third.accepted || ar_third.down_edge != 3) fail("AR not taken on the third edge");
+      if (!ReadOnly && (!aw_third.accepted || aw_third.down_edge != 3)) begin
+        fail("AW not taken on the third edge");
+      end
+      guard = 0;
+      while (ar_third.beats_done <= ar_third.len || (!ReadOnly && aw_third.b_count == 0)) begin
+        @(posedge aclk);
+        if (++guard > 20000) fail("third-edge access not answered during the controller reset");
+      end
+      #1;
+      if (ar_third.error_beats != ar_third.len + 1 || ar_third.okay_beats != 0) begin
+        fail($sformatf(
+             "third-edge AR answered with %0d SLVERR and %0d OKAY beats of %0d",
+             ar_third.error_beats,
+             ar_third.okay_beats,
+             ar_third.len + 1
+             ));
+      end
+      n_third_late++;
+    end else begin
+      if (ar_third.accepted || (!ReadOnly && aw_third.accepted)) begin
+        fail("address taken on the third edge with the reset notice in time");
+      end
+      n_third_nominal++;
+    end
+    if (cresetn) fail("controller reset ended during the third-edge case");
+
+    // ACCESS ACROSS THE RELEASE
+    ar_after = new_txn(1'b0);
+    ar_pending.push_back(ar_after);
+    if (!ReadOnly) begin
+      aw_after = new_txn(1'b1);
+      aw_pending.push_back(aw_after);
+    end
+    force_issue = 1'b1;
+    wait_aclk($urandom_range(20, 2));
+    @(negedge cclk);
+    #1;
+    cresetn = 1'b1;
+    @(posedge aclk);
+    if (!ar_valid || (!ReadOnly && !aw_valid)) fail("first-cycle access not presented");
+    n_first_cycle++;
+    wait_idle();
+
+    // Every address is answered once, and none presented across the release
+    // is taken before the controller is ready.
+    if (!ar_after.accepted || ar_after.down_edge != 0
+        || ar_after.beats_done != ar_after.len + 1) begin
+      fail("AR presented across the release not served after the reset");
+    end
+    if (!late && (ar_third.down_edge != 0 || ar_third.beats_done != ar_third.len + 1)) begin
+      fail("AR held through the reset not served after it");
+    end
+    if (!ReadOnly) begin
+      if (aw_third.b_count != 1 || aw_after.b_count != 1 || aw_after.down_edge != 0) begin
+        fail($sformatf(
+             "B count %0d and %0d for the AW pair of a third-edge case",
+             aw_third.b_count,
+             aw_after.b_count
+             ));
+      end
+      if (!late && aw_third.down_edge != 0) fail("AW held through the reset taken inside it");
+    end
+`ifdef TB_METASTABILITY
+    u_dut.u_reset.u_a_ctrl_sync.always_late  = 1'b0;
+    u_dut.u_reset.u_a_ctrl_sync.random_delay = 1'b1;
+`endif
+  endtask
+
   // Both resets overlap. With port_first the controller reset begins while
   // the port is in reset, otherwise a port reset begins and ends inside a
   // controller reset and must still run its handshake.
@@ -1641,6 +1782,15 @@ module tb_fy_port;
     r_ready_percent = 95;
     b_ready_percent = 95;
 
+    // ADDRESS ON THE THIRD EDGE OF A CONTROLLER RESET
+    // The late notice needs the metastability build, so other builds run
+    // the in-time case only.
+    for (int i = 0; i < 8; i++) begin
+      traffic(PhaseTransactions / 8);
+      wait_idle();
+      ctrl_reset_third_edge(NoticeSlip != 0 && i % 2 == 1);
+    end
+
     // OVERLAPPING RESETS
     for (int i = 0; i < 6; i++) begin
       traffic(PhaseTransactions / 4);
@@ -1677,6 +1827,10 @@ module tb_fy_port;
              n_late_reads, n_late_writes, n_late_held);
     $display("responses pushed in the edge of a controller reset: R %0d, B %0d", n_edge_r_beats,
              n_edge_b_beats);
+    $display("taken on aclk edge 1, 2, 3 of a controller reset: AR %0d %0d %0d, AW %0d %0d %0d",
+             n_window_ar[1], n_window_ar[2], n_window_ar[3], n_window_aw[1], n_window_aw[2],
+             n_window_aw[3]);
+    $display("third-edge cases: notice late %0d, in time %0d", n_third_late, n_third_nominal);
     $display("most outstanding reads %0d, writes %0d", max_reads, max_writes);
     $display("counter checks %0d, clears %0d, reads over 65535 cycles %0d", n_counter_checks,
              n_clears, n_long_latency);
@@ -1686,7 +1840,8 @@ module tb_fy_port;
     // The scenarios must have happened, or the run proves nothing.
     if (n_r_okay == 0 || n_r_region == 0 || n_r_flush == 0 || n_interleave == 0 || n_mixed == 0
         || n_held_returns == 0 || n_flush_in_reset == 0 || n_clears == 0
-        || n_counter_checks == 0 || n_late_reads == 0 || n_edge_r_beats == 0) begin
+        || n_counter_checks == 0 || n_late_reads == 0 || n_edge_r_beats == 0
+        || n_third_nominal == 0 || (NoticeSlip != 0 && n_third_late == 0)) begin
       fail("a scenario of the test did not occur");
     end
     if (!ReadOnly && (n_b_okay == 0 || n_b_slverr == 0 || n_b_flush == 0 || n_wr_admit == 0
