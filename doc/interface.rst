@@ -855,15 +855,15 @@ Resets of one domain
        with ``SLVERR``: remaining R beats with zero data, and B after the
        remaining W beats of the burst have been accepted and discarded. No
        request queued before the reset is admitted after it. An address can
-       still be accepted in the first two ``aclk_i`` cycles after
-       ``cresetn_i`` falls and is answered in the same way. From then on
-       ``AWREADY`` and ``ARREADY`` stay low until initialization ends. An R
-       beat or B response that the port took from the controller side in
-       those two cycles is delivered as it was (``OKAY`` with its data) and
-       held until the master accepts it, and every response the port
-       presents for the first time later is ``SLVERR``. A response that the
-       controller side hands to the port in the ``cclk_i`` edge where
-       ``cresetn_i`` falls can be torn, and is never delivered.
+       still be accepted in the window after ``cresetn_i`` falls (below)
+       and is answered in the same way. From then on ``AWREADY`` and
+       ``ARREADY`` stay low until initialization ends. An R beat or B
+       response that the port took from the controller side in the window
+       is delivered as it was (``OKAY`` with its data) and held until the
+       master accepts it, and every response the port presents for the
+       first time later is ``SLVERR``. A response that the controller side
+       hands to the port in the ``cclk_i`` edge where ``cresetn_i`` falls
+       can be torn, and is never delivered.
    * - ``presetn_i``
      - Registers return to their reset values, which closes admission. The
        block keeps refreshing with its active timing, so DRAM content
@@ -871,7 +871,30 @@ Resets of one domain
        one that has runs to its end. Traffic resumes when software sets
        ``CTRL.ADMIT_EN`` again.
 
-No port accepts a transfer while the logic behind it is in reset.
+The port hears of a controller reset through a two-stage synchronizer in
+``aclk_i``, and ``AWREADY`` and ``ARREADY`` fall once it has resolved. The
+window is counted in ``aclk_i`` edges from the fall of ``cresetn_i``, and
+its length depends on how the first stage of that synchronizer resolves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset notice
+     - Edges that can accept an AR or AW
+   * - Nominal, two ``aclk_i`` cycles
+     - first and second
+   * - One cycle late (metastable first stage)
+     - first, second and third
+
+An address accepted in the window never reaches the controller. A read gets
+ARLEN + 1 R beats with ``SLVERR``, zero data, its ARID and RLAST on the last
+beat. A write gets exactly one B with ``SLVERR`` and its AWID, after its W
+beats have been accepted and discarded. These responses do not wait for the
+reset to end. An address presented in the window but not accepted stays
+presented, and is accepted and served as usual once initialization ends.
+
+Apart from this window, no port accepts a transfer while the logic behind it
+is in reset.
 
 Registers
 ---------

@@ -219,6 +219,11 @@ Resets, switches, power states and variants
        ``top-p3rt-ctrl-reset-writes``, ``unit-rdret`` (``reset``),
        ``top-reset-ctrl-edge`` and ``top-p3rt-reset-ctrl-edge`` (an address
        in the first or second ``aclk_i`` cycle after ``cresetn_i`` falls)
+   * - Controller reset with an AR and an AW presented for the third
+       ``aclk_i`` edge after ``cresetn_i`` falls, with the reset notice
+       late and in time, and an access presented across the release
+     - port lines and branches
+     - ``unit-port`` (the late notice in the ``meta`` build only)
    * - APB reset alone in mid-traffic, access in the first cycle after it
      - regs lines and branches
      - ``top-reset-apb``, ``unit-regs``
