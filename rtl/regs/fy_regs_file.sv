@@ -123,7 +123,9 @@ module fy_regs_file
 
   assign table_refused = (hit_timing && table_protect_i[timing_sp])
       || (hit_mrw && table_protect_i[mrw_sp]);
-  assign cmd_refused = hit_ctrl && (word == WORD_ADDR_W'(W_CMD)) && cmd_pending_i;
+  // Only a write that carries a command is refused while one is pending.
+  assign cmd_refused = hit_ctrl && (word == WORD_ADDR_W'(W_CMD)) && pstrb_i[0]
+      && (sw_op_e'(pwdata_i[1:0]) != SW_NONE) && cmd_pending_i;
 
   // RANGE CHECKS
   // A settle level of +7 or below -8 is refused, and so is a tXSR that spans
