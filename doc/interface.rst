@@ -722,8 +722,8 @@ Error policy
 ------------
 
 Each channel counts PHY read errors (``phy_rd_err_i``) in fixed windows of
-``ERRCFG.WINDOW`` cycles, each flag once. When the count in a window exceeds
-``ERRCFG.THRESH``, the block raises ``INT_STATUS.STEP_DOWN`` once for that
+``ERRCFG_WINDOW`` cycles, each flag once. When the count in a window exceeds
+``ERRCFG_THRESH``, the block raises ``INT_STATUS.STEP_DOWN`` once for that
 window. With ``CTRL.AUTO_STEP_DOWN`` set and the active set point above SP2,
 it also switches down one set point. At SP2 it sets ``STATUS.ERR_AT_FLOOR``
 instead.
