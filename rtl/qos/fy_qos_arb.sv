@@ -42,9 +42,10 @@ module fy_qos_arb
   logic [NUM_PORTS-1:0] class_reload;
   logic [NUM_PORTS-1:0] class_over;
   logic [NUM_PORTS-1:0] candidates;
+  logic                 budget_waiting;
   logic                 reload;
-  logic [          7:0] deficit_q     [NUM_PORTS];
-  logic [          7:0] deficit_d     [NUM_PORTS];
+  logic [          7:0] deficit_q      [NUM_PORTS];
+  logic [          7:0] deficit_d      [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_class
     localparam bit IsRt = (p == RT_PORT);
@@ -65,6 +66,10 @@ module fy_qos_arb
   assign class_reload = want & in_budget_i;
   assign class_over = want & ~in_budget_i;
 
+  // A port within budget that waits for queue space keeps the slot from the
+  // ports over budget, so the entries that leave collect until it fits.
+  assign budget_waiting = (req_valid_i & in_budget_i) != '0;
+
   always_comb begin
     reload = 1'b0;
     if (class_starved != '0) begin
@@ -76,8 +81,10 @@ module fy_qos_arb
     end else if (class_reload != '0) begin
       candidates = class_reload;
       reload     = 1'b1;
-    end else begin
+    end else if (!budget_waiting) begin
       candidates = class_over;
+    end else begin
+      candidates = '0;
     end
   end
 
@@ -221,7 +228,11 @@ module fy_qos_arb
   // ASSERTIONS
   `FY_ASSERT(a_one_grant, $onehot0(grant_o), clk_i, rst_ni)
   `FY_ASSERT(a_grant_wanted, (grant_o & ~want) == '0, clk_i, rst_ni)
-  `FY_ASSERT(a_no_idle_slot_lost, (want != '0) == (grant_o != '0), clk_i, rst_ni)
+  `FY_ASSERT(a_no_idle_slot_lost, (want != '0) && !budget_waiting |-> grant_o != '0, clk_i, rst_ni)
+  `FY_ASSERT(a_budget_slot_used, (want & (in_budget_i | starved_q)) != '0 |-> grant_o != '0, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_over_grant_idle, (grant_o & class_over & ~class_starved) != '0 |-> !budget_waiting,
+             clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_grant_known, grant_o, clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_adm_valid_known, adm_valid_q, clk_i, rst_ni)
   `FY_ASSERT(a_over_grant_no_budget, (grant_o & class_over) != '0 |=> !adm_in_budget_o, clk_i,

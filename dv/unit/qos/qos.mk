@@ -7,7 +7,8 @@ UNIT_QOS_TB := dv/unit/qos/tb_fy_qos.sv
 UNIT_QOS_SEEDS ?= 1 2 3 4
 UNIT_QOS_P4_TESTS := reset share_ch0 share_both share_space share_regulated weights starve \
 	starve_tight
-UNIT_QOS_P3RT_TESTS := reset weights starve starve_tight rt_over_budget rt_rate rt_share
+UNIT_QOS_P3RT_TESTS := reset weights starve starve_tight rt_over_budget rt_rate rt_share \
+	rt_space_wait
 
 .PHONY: unit-qos
 

@@ -139,6 +139,7 @@ module tb_fy_qos;
   int unsigned port_class_count[NUM_PORTS][4];
   int unsigned budget_flag_count[2];  // admissions flagged over and within budget
   int unsigned starved_over_count = 0;  // rule 1 grants while over budget
+  int unsigned withheld_count = 0;  // slots kept from ports over budget
   int unsigned worst_wait = 0;
   int unsigned worst_bound = 0;
   int unsigned resets_done = 0;
@@ -202,8 +203,10 @@ module tb_fy_qos;
     end
 
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      bit          want                [NUM_PORTS];
-      bit          urgent              [NUM_PORTS];
+      bit          want                  [NUM_PORTS];
+      bit          urgent                [NUM_PORTS];
+      bit          budget_waiting = 1'b0;
+      bit          over_wanted = 1'b0;
       int unsigned granted = NUM_PORTS;
       int unsigned count = 0;
       int unsigned top_class = 4;
@@ -230,13 +233,19 @@ module tb_fy_qos;
       end
 
       // classes of this cycle
+      // A port over budget gets no slot while a port within budget has a
+      // request for the channel, with or without queue space.
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (req_valid[p][c] && in_budget[p]) budget_waiting = 1'b1;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         int unsigned cls;
         want[p] = req_valid[p][c] && open && port_space(p, c);
         urgent[p] = in_budget[p] && (req[p][c].deadline != 0) &&
             (int'(req[p][c].deadline) < int'(thresh_q));
         cls = starved[p][c] ? 0 : urgent[p] ? 1 : in_budget[p] ? 2 : 3;
-        if (want[p] && cls < top_class) top_class = cls;
+        if (want[p] && cls == 3) over_wanted = 1'b1;
+        if (want[p] && cls < top_class && !(cls == 3 && budget_waiting)) top_class = cls;
         if (req_ready[p][c]) begin
           count++;
           granted = p;
@@ -251,7 +260,13 @@ module tb_fy_qos;
         end
         if (!port_space(granted, c)) error($sformatf("channel %0d granted without space", c));
         if (!open) error($sformatf("channel %0d granted while closed", c));
-        if (grant_class != top_class) begin
+        if (grant_class == 3 && budget_waiting) begin
+          error($sformatf(
+                "channel %0d granted port %0d over budget while a port within budget waited",
+                c,
+                granted
+                ));
+        end else if (grant_class != top_class) begin
           error($sformatf(
                 "channel %0d granted port %0d of class %0d while class %0d waited",
                 c,
@@ -275,6 +290,7 @@ module tb_fy_qos;
       end else if (top_class < 4) begin
         error($sformatf("channel %0d left a wanted slot idle", c));
       end
+      if (top_class == 4 && over_wanted && budget_waiting) withheld_count++;
       expect_valid[c] = granted < NUM_PORTS;
 
       // starvation counters and bound
@@ -504,7 +520,7 @@ module tb_fy_qos;
         end
         set_port(NUM_PORTS - 1, 0, 0, 1, 50);
       end
-      "rt_over_budget", "rt_rate", "rt_share": begin
+      "rt_over_budget", "rt_rate", "rt_share", "rt_space_wait": begin
         if (RT_PORT >= NUM_PORTS) begin
           $display("TEST FAILED: %s needs a real-time port", test_name);
           $fatal(1, "no real-time port");
@@ -520,6 +536,17 @@ module tb_fy_qos;
           set_port(RtIndex, 0, 0, 1, 100);
           space_percent[0] = 90;
           space_percent[1] = 90;
+        end else if (test_name == "rt_space_wait") begin
+          // Channel 0 alone. The general ports are within budget now and
+          // then and often find only the reserve free, which the real-time
+          // port over budget must leave alone while they wait.
+          saturate_all(32'b01);
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            set_port(p, 32'h0010, 64, 1, 4096);
+          end
+          set_port(RtIndex, 32'h0020, 64, 1, 4096);
+          space_percent[0] = 30;
+          space_rt_extra_percent = 100;
         end else if (test_name == "rt_rate") begin
           for (int p = 0; p < NUM_PORTS; p++) begin
             set_port(p, 32'h0400, 64, 1, 100);
@@ -602,6 +629,7 @@ module tb_fy_qos;
         worst_wait, worst_bound, resets_done, stop_cycles);
     $display("admissions flagged within budget %0d, over budget %0d", budget_flag_count[1],
              budget_flag_count[0]);
+    $display("slots kept from ports over budget for a port within budget %0d", withheld_count);
 
     case (test_name)
       "random": begin
@@ -674,6 +702,13 @@ module tb_fy_qos;
                 grants[RtIndex][0] + grants[RtIndex][1]
                 ));
         end
+      end
+      "rt_space_wait": begin
+        int unsigned over_grants;
+        over_grants = port_class_count[RtIndex][3];
+        $display("real-time grants over budget %0d", over_grants);
+        if (withheld_count == 0) error("no slot was kept from the real-time port over budget");
+        if (over_grants == 0) error("the real-time port was never granted over budget");
       end
       "rt_rate": begin
         // The general ports take every other slot, so the urgent real-time
