@@ -104,6 +104,20 @@ module fy_mapq
   assign leave = write_leave | done_hit;
   assign leave_count = 2'(|write_leave) + 2'(done_valid_i);
 
+  // REAL-TIME ENTRIES
+  localparam bit HasRtPort = RT_PORT < MAX_PORTS;
+
+  logic [DEPTH-1:0] rt_entry;
+  logic             adm_rt;
+  logic [      1:0] rt_leave_count;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_rt_entry
+    assign rt_entry[i] = HasRtPort && valid_q[i] && (port_q[i] == PORT_W'(RT_PORT));
+  end
+
+  assign adm_rt = HasRtPort && adm_valid_i && (adm_i.port == PORT_W'(RT_PORT));
+  assign rt_leave_count = 2'(|(write_leave & rt_entry)) + 2'(|(done_hit & rt_entry));
+
   // ALLOCATION
   logic [   DEPTH-1:0] alloc_onehot;
   logic [IdxWidth-1:0] alloc_idx;
@@ -113,16 +127,18 @@ module fy_mapq
       .DEPTH  (DEPTH),
       .RT_PORT(RT_PORT)
   ) u_alloc (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rt_reserve_i  (cfg_i.rt_reserve),
-      .valid_i       (valid_q),
-      .adm_valid_i   (adm_valid_i),
-      .leave_count_i (leave_count),
-      .alloc_onehot_o(alloc_onehot),
-      .alloc_idx_o   (alloc_idx),
-      .space_gen_o   (space_gen_o),
-      .space_rt_o    (space_rt_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rt_reserve_i    (cfg_i.rt_reserve),
+      .valid_i         (valid_q),
+      .adm_valid_i     (adm_valid_i),
+      .leave_count_i   (leave_count),
+      .adm_rt_i        (adm_rt),
+      .rt_leave_count_i(rt_leave_count),
+      .alloc_onehot_o  (alloc_onehot),
+      .alloc_idx_o     (alloc_idx),
+      .space_gen_o     (space_gen_o),
+      .space_rt_o      (space_rt_o)
   );
 
   assign alloc = adm_valid_i ? alloc_onehot : '0;
@@ -293,17 +309,20 @@ module fy_mapq
   logic                  dep_older_ok;
   logic [CountWidth-1:0] write_popcount;
   logic [CountWidth-1:0] read_popcount;
+  logic [CountWidth-1:0] rt_popcount;
 
   always_comb begin
     dep_older_ok   = 1'b1;
     write_popcount = '0;
     read_popcount  = '0;
+    rt_popcount    = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if ((dep[i] & ~older_o[i]) != '0) begin
         dep_older_ok = 1'b0;
       end
       write_popcount += CountWidth'(valid_q[i] && write_q[i]);
       read_popcount += CountWidth'(valid_q[i] && !write_q[i]);
+      rt_popcount += CountWidth'(rt_entry[i]);
     end
   end
 
@@ -327,6 +346,7 @@ module fy_mapq
   `FY_ASSERT(a_dep_on_older, dep_older_ok, clk_i, rst_ni)
   `FY_ASSERT(a_write_count, write_count_q == write_popcount, clk_i, rst_ni)
   `FY_ASSERT(a_read_count, read_count_q == read_popcount, clk_i, rst_ni)
+  `FY_ASSERT(a_rt_count, u_alloc.rt_count_q == rt_popcount, clk_i, rst_ni)
 `endif
   // Events name valid entries in the state they require.
   logic [DEPTH-1:0] wdb_hit;

@@ -8,10 +8,15 @@ module fy_mapq_alloc
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    // Not read without a real-time port
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [QUEUE_IDX_W-1:0] rt_reserve_i,
-    input  logic [      DEPTH-1:0] valid_i,         // registered entry valid
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [      DEPTH-1:0] valid_i,           // registered entry valid
     input  logic                   adm_valid_i,
     input  logic [            1:0] leave_count_i,
+    input  logic                   adm_rt_i,          // admission of the real-time port
+    input  logic [            1:0] rt_leave_count_i,
     output logic [      DEPTH-1:0] alloc_onehot_o,
     output logic [   IdxWidth-1:0] alloc_idx_o,
     output logic                   space_gen_o,
@@ -57,18 +62,42 @@ module fy_mapq_alloc
     end
   end
 
-  // SPACE
-  // The request in this cycle is counted, so a grant made now still finds an
-  // entry when it arrives next cycle. General ports leave the reserve free.
+  // RESERVE
+  // Entries the real-time port holds count against its reserve, so general
+  // ports only leave free what the port has not yet taken.
   localparam bit HasRtPort = RT_PORT < MAX_PORTS;
 
-  logic [CountWidth-1:0] reserve;
+  logic [CountWidth-1:0] rt_count_q;
+  logic [CountWidth-1:0] rt_count_d;
+  logic [CountWidth-1:0] reserve_left;
+
+  assign rt_count_d = rt_count_q + CountWidth'(adm_rt_i) - CountWidth'(rt_leave_count_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_count_q <= '0;
+    end else begin
+      rt_count_q <= rt_count_d;
+    end
+  end
+
+  if (HasRtPort) begin : g_reserve
+    logic [CountWidth-1:0] reserve;
+
+    assign reserve = CountWidth'(rt_reserve_i);
+    assign reserve_left = (reserve > rt_count_q) ? reserve - rt_count_q : '0;
+  end else begin : g_no_reserve
+    assign reserve_left = '0;
+  end
+
+  // SPACE
+  // The request in this cycle is counted, so a grant made now still finds an
+  // entry when it arrives next cycle.
   logic [CountWidth-1:0] need_rt;
   logic [CountWidth-1:0] need_gen;
 
-  assign reserve = HasRtPort ? CountWidth'(rt_reserve_i) : '0;
   assign need_rt = CountWidth'(1) + CountWidth'(adm_valid_i);
-  assign need_gen = need_rt + reserve;
+  assign need_gen = need_rt + reserve_left;
 
   assign space_rt_o = free_count_q >= need_rt;
   assign space_gen_o = free_count_q >= need_gen;
@@ -87,6 +116,9 @@ module fy_mapq_alloc
   `FY_ASSERT(a_free_count, free_count_q == free_popcount, clk_i, rst_ni)
 `endif
   `FY_ASSERT(a_adm_has_entry, adm_valid_i |-> free != '0, clk_i, rst_ni)
+  `FY_ASSERT(a_rt_adm_valid, adm_rt_i |-> adm_valid_i, clk_i, rst_ni)
+  `FY_ASSERT(a_rt_count_range, rt_count_q <= CountWidth'(DEPTH) - free_count_q, clk_i, rst_ni)
+  `FY_ASSERT(a_rt_leave_held, CountWidth'(rt_leave_count_i) <= rt_count_q, clk_i, rst_ni)
   `FY_ASSERT(a_alloc_onehot, $onehot0(alloc_onehot_o), clk_i, rst_ni)
   `FY_ASSERT(a_free_count_range, free_count_q <= CountWidth'(DEPTH), clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_space_known, {space_gen_o, space_rt_o}, clk_i, rst_ni)

@@ -172,6 +172,7 @@ module tb_fy_mapq;
     int unsigned                      deadlines_dropped;
     int unsigned                      full_cycles;
     int unsigned                      reserve_cycles;
+    int unsigned                      held_cycles;
     int unsigned                      checks;
     int unsigned                      hit_checks;  // valid entries seen as row hits
 
@@ -194,6 +195,7 @@ module tb_fy_mapq;
       deadlines_dropped = 0;
       full_cycles = 0;
       reserve_cycles = 0;
+      held_cycles = 0;
       checks = 0;
       hit_checks = 0;
       reset();
@@ -369,13 +371,21 @@ module tb_fy_mapq;
                               input logic rt);
       int unsigned free;
       int unsigned need;
+      int unsigned held;
+      int unsigned reserve_left;
       bit expect_gen;
       bit expect_rt;
 
+      // Entries of the real-time port count against its reserve.
       free = free_count();
       need = 1 + (adm_now ? 1 : 0);
+      held = 0;
+      for (int i = 0; i < DEPTH; i++) begin
+        held += (slot[i].valid && (slot[i].port == PORT_W'(RT_PORT))) ? 1 : 0;
+      end
+      reserve_left = (!HasRt || held >= reserve) ? 0 : reserve - held;
       expect_rt = free >= need;
-      expect_gen = free >= need + (HasRt ? reserve : 0);
+      expect_gen = free >= need + reserve_left;
       if ((rt !== expect_rt) || (gen !== expect_gen)) begin
         messages.push_back(
             $sformatf(
@@ -384,6 +394,7 @@ module tb_fy_mapq;
       end
       full_cycles += (free == 0) ? 1 : 0;
       reserve_cycles += (expect_rt && !expect_gen) ? 1 : 0;
+      held_cycles += (HasRt && expect_gen && (free < need + reserve)) ? 1 : 0;
     endfunction
 
     // An entry is never issued while an older entry to its block that it
@@ -936,6 +947,11 @@ module tb_fy_mapq;
     if ($urandom_range(3) == 0) begin
       new_pool();
     end
+
+    // Few real-time entries leave the reserve whole, many use it up.
+    if (test_name == "full") begin
+      rt_percent = ($urandom_range(1) == 0) ? 5 : 50;
+    end
   endtask
 
   task automatic run_random();
@@ -1315,6 +1331,8 @@ module tb_fy_mapq;
     $display("urgent cycles own %0d inherited %0d, full cycles %0d reserve cycles %0d resets %0d",
              model.own_urgent_cycles, model.inherited_cycles, model.full_cycles,
              model.reserve_cycles, resets_done);
+    $display("cycles with general space only through real-time entries held %0d",
+             model.held_cycles);
     $display("deadlines kept within budget %0d, dropped over budget %0d", model.deadlines_kept,
              model.deadlines_dropped);
 
@@ -1347,6 +1365,9 @@ module tb_fy_mapq;
     if ((test_name == "full") && ((model.full_cycles == 0) ||
                                   (HasRt && (model.reserve_cycles == 0)))) begin
       error("full test never filled the queue or never used the reserve");
+    end
+    if ((test_name == "full") && HasRt && (model.held_cycles == 0)) begin
+      error("full test never gave general space through real-time entries held");
     end
     if ((test_name == "reset") && (resets_done == 0)) begin
       error("reset test saw no reset");
