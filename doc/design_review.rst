@@ -360,3 +360,15 @@ reads. One reviewer checked the change.
        48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES
        is not zero.
      - ``make unit-regs``, ``make top-drain-regs``, ``make top-p3rt-drain-regs``
+   * - D6
+     - A real-time port held over budget by RT_LIMIT takes every slot in
+       which only the reserved entries are free and refills the reserve as
+       entries leave. A general reader within budget is refused for want of
+       space and gets 0.026 to 0.033 of its share.
+     - high
+     - Entries of the real-time port count against PAGE.RT_RESERVE, and a
+       port over budget gets no slot while a port within budget has a request
+       for the channel, with or without queue space.
+     - ``make unit-qos`` (``rt_space_wait``), ``make unit-mapq`` (``full``),
+       ``make top-p3rt-rt-drain-share``, ``make top-p3rt-rt-isolation``
+       (met with port 0 as the victim, not yet with port 1)

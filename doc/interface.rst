@@ -751,7 +751,8 @@ Admission follows this precedence on each channel:
 2. an urgent request of a port within budget;
 3. ports within budget, shared by weighted deficit in proportion to
    ``QOS_WEIGHT``;
-4. ports over budget, only in cycles no port within budget can use.
+4. ports over budget, only in cycles in which no port within budget has a
+   request for that channel, whether or not the queue has an entry for it.
 
 Urgency never lifts a port over budget, and this holds for the real-time port
 as for a general one. An urgent real-time request over budget is admitted
@@ -759,10 +760,17 @@ under rule 4, or under rule 1 once it has waited the port's own
 ``STARVE_BOUND`` (0x20C).
 
 A port can use a slot when it has a request for that channel and the queue of
-the channel has an entry for it. General ports leave the last
-``PAGE.RT_RESERVE`` free entries of each queue to the real-time port, so a
-slot in which only those entries are free is idle for the general ports, and
-a real-time request over budget may take it under rule 4.
+the channel has an entry for it. Each queue keeps a reserve for the real-time
+port of ``PAGE.RT_RESERVE`` entries less the entries that port already holds
+in the queue, whether admitted within or over budget, and never less than
+zero. A general port has an entry only while more entries are free than the
+reserve, and the real-time port while one is free. A request granted in the
+cycle before already counts as taking an entry, and a real-time entry counts
+against the reserve from the second cycle after its grant. A port within
+budget that waits for an entry keeps the slots from the ports over budget
+(rule 1 aside), so the entries that leave collect until it fits. A real-time
+request over budget can take a reserved entry only in a cycle in which no
+general port within budget has a request for the channel.
 
 The bucket is empty after reset and never falls below minus two tokens, so
 idle slots used while over budget build no lasting debt. A weight or a
