@@ -116,13 +116,13 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
-| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 117.9, 99th percentile 106.9, mean 59.0 over 597 reads | `make top-p3rt-rt-latency` |
-| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 70 | `make top-p3rt-rt-budget` |
+| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
-| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 132.9 over 1,402 reads | `make top-p3rt-rt-drain-share` |
+| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 147.9 over 1,312 reads | `make top-p3rt-rt-drain-share` |
 | Urgent real-time reads arriving during a drain of row misses to one bank (P3RT) | at most 300 cycles | worst 119.9 over 40 reads | `make top-p3rt-drain-one-bank` |
-| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 0.955 and 1.110 | `make top-p3rt-share` |
-| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.103 and 1.574 | `make top-p3rt-rt-over-budget` |
+| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 1.071 and 1.549 | `make top-p3rt-share` |
+| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.181 and 2.093 | `make top-p3rt-rt-over-budget` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 25 worst, 16.8 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
 | Switch requested with 7.55 refreshes owed, eight owed before SRE, and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 14 (hold and drain), at most 8.19 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
@@ -193,26 +193,22 @@ Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
 - `make top-p3rt-rt-isolation` fails (listed in KNOWN_FAILS). The real-time
-  port saturates against its QOS_RATE of 0x0080 with every read urgent and
-  RT_LIMIT 32, and a general reader programmed to 25% gets 2.6% to 3.3% of
-  its share. A per-cycle count of channel 0 in a probe copy found the victim
-  refused at admission in about 80% of the cycles because only the reserved
-  entries were free. Over budget, the real-time port takes every such slot
-  as an idle one, refills the reserve each time an entry leaves and holds
-  about 14 entries, 12 of them admitted over budget, so the free count
-  rarely reaches what a general port needs. The writes of the aggressor stay
-  near 28, under WR_HIGH, so no drain starts. Counting the entries the
-  real-time port already holds against RT_RESERVE raised the victim to about
-  0.6 of its share, and with the drain minimum at the watermark span to about
-  0.83, still short. The next step is an admission rule that keeps
-  over-budget real-time admissions out of a slot that a general port within
-  budget waits for, which changes the rule 4 of the specification. It
-  passes at RT_LIMIT 8 (`make top-p3rt-rt-isolation-limit8`).
-- `make top-p3rt-rt-drain-share` fails (listed in KNOWN_FAILS). Beside a
-  real-time port at exactly its rate with every read urgent, the saturating
-  writer reaches 0.940 of its share in its worst 10,000-cycle window, against
-  0.95. The reader reaches 1.74 and every real-time read meets 300 cycles
-  (worst 132.9).
+  port takes its full rate (QOS_RATE 0x0080) with every read urgent and
+  RT_LIMIT 32 beside a saturating writer, and a general reader programmed to
+  25% gets 0.987 of its share as port 0 but 0.770 as port 1 (worst
+  10,000-cycle window). Ports over budget no longer take a slot that a port
+  within budget waits for, and none of the real-time port's admissions is
+  over budget. The rates programmed on the channel add up to 0.81 of it,
+  while in this mix of urgent reads and parked writes the data bus carries
+  0.77, so one port within budget must fall short, and urgent real-time
+  reads come first. About 20 of the 48 entries hold the writer's writes
+  below WR_HIGH. The test passes at RT_LIMIT 8
+  (`make top-p3rt-rt-isolation-limit8`).
+- Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
+  can fill the rest of the queue, so a further real-time read within budget
+  waits for an entry to leave. The latency budget of the specification has
+  no term for that wait. The latency tests above include it (worst 136.9
+  cycles within budget).
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
