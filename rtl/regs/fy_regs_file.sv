@@ -164,6 +164,55 @@ module fy_regs_file
   assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
       || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
 
+  // SELF-REFRESH ENTRY RULE
+  // W + tRP + 3 of the table after the write must fit in seven intervals, as
+  // tXSR + 3 must, so that no self-refresh entry spans more than 14. Each of
+  // the waits that make up W is compared on its own, which keeps a max tree
+  // off the PSLVERR path.
+  localparam int unsigned FirstWaits = 7;
+
+  // Only the fields of the rule are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  timing_t                               table_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [FirstWaits-1:0][TIMER_W-1:0] first_waits;
+  logic    [FirstWaits-1:0]              first_over;
+  logic    [     SpanW-1:0]              precharge_span;
+  logic                                  entry_refused;
+
+  function automatic logic [TIMER_W-1:0] wait_of(input logic [TIMER_W-1:0] value);
+    return (value == '0) ? TIMER_W'(1) : value;
+  endfunction
+
+  always_comb begin
+    table_new = '0;
+    for (int unsigned s = 0; s < NUM_SP; s++) begin
+      if (timing_sp == SP_W'(s)) begin
+        table_new = timing_q[s];
+      end
+    end
+    table_new = timing_write(table_new, block_word, merged[REFI_W-1:0]);
+  end
+
+  assign first_waits = {
+    table_new.t_rfcab,
+    table_new.t_rfcpb,
+    table_new.t_pbr2pbr,
+    table_new.t_ras,
+    table_new.t_rtp,
+    table_new.t_wr,
+    table_new.t_xp
+  };
+  assign precharge_span = SpanW'(wait_of(table_new.t_rp)) + SpanW'(XsrMargin);
+
+  always_comb begin
+    for (int unsigned i = 0; i < FirstWaits; i++) begin
+      first_over[i] = (SpanW'(wait_of(first_waits[i])) + precharge_span) > refi_span;
+    end
+  end
+
+  assign entry_refused = hit_timing && (|first_over);
+
   // WATERMARK RULES
   // Checked on the values the write leaves, so a PAGE write whose RT_RESERVE
   // no longer leaves room for WR_HIGH is refused too.
@@ -202,7 +251,7 @@ module fy_regs_file
       || ((LevelW'(drain_min_new) + LevelW'(wr_low_new)) > LevelW'(wr_high_new))
       || (drain_cycles_new == '0));
 
-  assign range_refused = settle_refused || xsr_refused || watermark_refused;
+  assign range_refused = settle_refused || xsr_refused || entry_refused || watermark_refused;
 
   always_comb begin
     for (int unsigned b = 0; b < REG_W / 8; b++) begin
@@ -540,6 +589,37 @@ module fy_regs_file
   `FY_ASSERT(a_watermark_legal, watermark_legal, pclk_i, rst_ni)
   `FY_ASSERT(a_refused_cmd_flagged, write && cmd_refused |=> int_status_q[INT_CMD_REFUSED], pclk_i,
              rst_ni)
+
+`ifndef SYNTHESIS
+  // Both interval rules hold for every stored table.
+  for (genvar s = 0; s < NUM_SP; s++) begin : g_table_legal
+    logic [     SpanW-1:0]              limit;
+    logic [     SpanW-1:0]              precharge;
+    logic [FirstWaits-1:0][TIMER_W-1:0] waits;
+    logic                               legal;
+
+    assign limit = SpanW'(timing_q[s].t_refipb) * SpanW'(XsrIntervals);
+    assign precharge = SpanW'(wait_of(timing_q[s].t_rp)) + SpanW'(XsrMargin);
+    assign waits = {
+      timing_q[s].t_rfcab,
+      timing_q[s].t_rfcpb,
+      timing_q[s].t_pbr2pbr,
+      timing_q[s].t_ras,
+      timing_q[s].t_rtp,
+      timing_q[s].t_wr,
+      timing_q[s].t_xp
+    };
+
+    always_comb begin
+      legal = (SpanW'(wait_of(timing_q[s].t_xsr)) + SpanW'(XsrMargin)) <= limit;
+      for (int unsigned i = 0; i < FirstWaits; i++) begin
+        legal = legal && ((SpanW'(wait_of(waits[i])) + precharge) <= limit);
+      end
+    end
+
+    `FY_ASSERT(a_table_legal, legal, pclk_i, rst_ni)
+  end
+`endif
 
   for (genvar s = 0; s < NUM_SP; s++) begin : g_protect_check
     `FY_ASSERT(a_protected_timing_stable, $past(table_protect_i[s]) |-> $stable(timing_q[s]),

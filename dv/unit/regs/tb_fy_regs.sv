@@ -467,10 +467,21 @@ module tb_fy_regs;
     penable = 1'b0;
   endtask
 
-  // Range rules of the registers: SETTLE from -8 to +6, tXSR + 3 at most
-  // seven times tREFIpb in each timing table after the write, with a tXSR of
-  // 0 taken as 1, and the watermark rules WR_LOW < WR_HIGH <= 48 - RT_RESERVE,
+  // Range rules of the registers: SETTLE from -8 to +6, tXSR + 3 (on a tXSR
+  // or tREFIpb write) and W + tRP + 3 (on any write) at most seven times
+  // tREFIpb in each timing table after the write, where W is the longest of
+  // tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP and a wait of 0 is
+  // taken as 1, and the watermark rules WR_LOW < WR_HIGH <= 48 - RT_RESERVE,
   // 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES above zero.
+  localparam int unsigned EntryWaitIndex[7] = '{12, 11, 13, 2, 3, 4, 16};
+
+  function automatic int unsigned timing_after(input int unsigned addr, input logic [31:0] after,
+                                               input int unsigned sp, input int unsigned index);
+    int unsigned field_addr;
+    field_addr = 32'h400 + 32'h80 * sp + 4 * index;
+    return (field_addr == addr) ? int'(after) : int'(model[field_addr]);
+  endfunction
+
   function automatic bit range_refused(input int unsigned addr, input logic [31:0] data,
                                        input logic [3:0] strb);
     logic [31:0] mask;
@@ -483,8 +494,11 @@ module tb_fy_regs;
     int          drain_min;
     int          drain_cycles;
     int unsigned sp;
+    int unsigned index;
     int unsigned xsr;
     int unsigned refi;
+    int unsigned longest;
+    int unsigned rp;
     mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     if (!model.exists(addr)) return 1'b0;
     after = (model[addr] & ~mask) | (data & mask & rw_mask(addr));
@@ -502,13 +516,20 @@ module tb_fy_regs;
       return low >= high || high > 48 - reserve || drain_min < 1 || drain_min > high - low ||
           drain_cycles == 0;
     end
-    for (sp = 0; sp < NUM_SP; sp++) begin
-      if (addr == 32'h448 + 32'h80 * sp || addr == 32'h450 + 32'h80 * sp) begin
-        xsr  = (addr == 32'h448 + 32'h80 * sp) ? after[7:0] : model[32'h448+32'h80*sp][7:0];
-        refi = (addr == 32'h450 + 32'h80 * sp) ? after[11:0] : model[32'h450+32'h80*sp][11:0];
-        if (xsr == 0) xsr = 1;
-        return xsr + 3 > 7 * refi;
+    if (is_timing_word(addr, sp, index)) begin
+      refi = timing_after(addr, after, sp, 20);
+      xsr  = timing_after(addr, after, sp, 18);
+      if (xsr == 0) xsr = 1;
+      if ((index == 18 || index == 20) && xsr + 3 > 7 * refi) return 1'b1;
+      longest = 1;
+      foreach (EntryWaitIndex[k]) begin
+        if (timing_after(addr, after, sp, EntryWaitIndex[k]) > longest) begin
+          longest = timing_after(addr, after, sp, EntryWaitIndex[k]);
+        end
       end
+      rp = timing_after(addr, after, sp, 1);
+      if (rp == 0) rp = 1;
+      return longest + rp + 3 > 7 * refi;
     end
     return 1'b0;
   endfunction
@@ -757,6 +778,11 @@ module tb_fy_regs;
             "SETTLE reads %0d after writing %0d", $signed(data[4:0]), level));
     end
     apb_write(32'h020, 32'h0000_0007, 4'h2);  // byte 0 not written, value kept
+    // SP1 with every wait of the entry rule at 0. tREFIpb goes up first,
+    // which no rule refuses.
+    apb_write(32'h4D0, 32'd4095);
+    apb_write(32'h484, 32'd0);
+    foreach (EntryWaitIndex[k]) apb_write(32'h480 + 4 * EntryWaitIndex[k], 32'd0);
     // tREFIpb 10 takes tXSR up to 67
     apb_write(32'h4C8, 32'd0);
     apb_write(32'h4D0, 32'd10);
@@ -783,9 +809,40 @@ module tb_fy_regs;
     apb_write(32'h4C8, 32'd5);
     apb_read(32'h4C8, data, err);
     check(data[7:0] == 4, "tXSR 5 with tREFIpb 1 taken");
+    apb_write(32'h4C8, 32'd0);
+    test_entry_rule();
     apb_write(32'h4D0, 32'd39);
     apb_write(32'h4C8, 32'd35);
     check(range_refusals >= 6, $sformatf("%0d range refusals seen", range_refusals));
+  endtask
+
+  // Self-refresh entry rule on SP1, from tREFIpb 1 and every wait at 0. With
+  // tREFIpb 10, W + tRP + 3 may reach 70, and each wait of W is tried one
+  // past that edge.
+  task automatic test_entry_rule();
+    int unsigned refusals;
+    int unsigned addr;
+    refusals = range_refusals;
+    rule_case(32'h484, 32'd4, 4'hF, 1'b1, "tRP 4 with tREFIpb 1, as waits of 0 count as 1");
+    rule_case(32'h4C0, 32'd3, 4'hF, 1'b0, "tXP 3 with tREFIpb 1");
+    rule_case(32'h4C0, 32'd4, 4'hF, 1'b1, "tXP 4 with tREFIpb 1 and tRP 0");
+    rule_case(32'h4D0, 32'd10, 4'hF, 1'b0, "tREFIpb 10");
+    rule_case(32'h484, 32'd4, 4'hF, 1'b0, "tRP 4 with tREFIpb 10");
+    rule_case(32'h4C0, 32'd0, 4'hF, 1'b0, "tXP back to 0");
+    foreach (EntryWaitIndex[k]) begin
+      addr = 32'h480 + 4 * EntryWaitIndex[k];
+      rule_case(addr, 32'd64, 4'hF, 1'b1, $sformatf("wait %0d at 64 with tRP 4", k));
+      rule_case(addr, 32'd63, 4'hF, 1'b0, $sformatf("wait %0d at 63 with tRP 4", k));
+      rule_case(32'h484, 32'd5, 4'hF, 1'b1, $sformatf("tRP 5 with wait %0d at 63", k));
+      rule_case(32'h4D0, 32'd9, 4'hF, 1'b1, $sformatf("tREFIpb 9 with wait %0d at 63", k));
+      rule_case(32'h4D0, 32'h0000_0109, 4'h1, 1'b1, $sformatf(
+                "tREFIpb lane 0 to 9 with wait %0d at 63", k));
+      rule_case(addr, 32'h0000_FF00, 4'h2, 1'b0, $sformatf("wait %0d, lane 1 only", k));
+      rule_case(addr, 32'd0, 4'hF, 1'b0, $sformatf("wait %0d back to 0", k));
+    end
+    rule_case(32'h484, 32'd0, 4'hF, 1'b0, "tRP back to 0");
+    check(range_refusals - refusals == 2 + 4 * 7, $sformatf(
+          "%0d entry rule refusals seen, expected %0d", range_refusals - refusals, 2 + 4 * 7));
   endtask
 
   // Watermark rules at their edges. Each case states whether it must be
@@ -797,7 +854,7 @@ module tb_fy_regs;
     return {8'(drain_cycles), 2'b0, 6'(drain_min), 2'b0, 6'(low), 2'b0, 6'(high)};
   endfunction
 
-  task automatic watermark_case(input int unsigned addr, input logic [31:0] data,
+  task automatic rule_case(input int unsigned addr, input logic [31:0] data,
                                 input logic [3:0] strb, input bit refuse, input string what);
     logic [31:0] old_word;
     logic [31:0] mask;
@@ -823,36 +880,36 @@ module tb_fy_regs;
     refusals = range_refusals;
 
     // WATERMARK alone, RT_RESERVE zero
-    watermark_case(32'h014, watermark_word(20, 20, 1, 64), 4'hF, 1'b1, "WR_LOW equal to WR_HIGH");
-    watermark_case(32'h014, watermark_word(20, 21, 1, 64), 4'hF, 1'b1, "WR_LOW above WR_HIGH");
-    watermark_case(32'h014, watermark_word(20, 19, 1, 64), 4'hF, 1'b0, "WR_LOW one below WR_HIGH");
-    watermark_case(32'h014, watermark_word(49, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 49");
-    watermark_case(32'h014, watermark_word(63, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 63");
-    watermark_case(32'h014, watermark_word(48, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 48");
-    watermark_case(32'h014, watermark_word(32, 8, 0, 64), 4'hF, 1'b1, "DRAIN_MIN zero");
-    watermark_case(32'h014, watermark_word(32, 8, 25, 64), 4'hF, 1'b1, "DRAIN_MIN above the gap");
-    watermark_case(32'h014, watermark_word(32, 8, 24, 64), 4'hF, 1'b0, "DRAIN_MIN equal to the gap");
-    watermark_case(32'h014, watermark_word(32, 8, 1, 64), 4'hF, 1'b0, "DRAIN_MIN one");
-    watermark_case(32'h014, watermark_word(32, 8, 8, 0), 4'hF, 1'b1, "DRAIN_CYCLES zero");
-    watermark_case(32'h014, watermark_word(32, 8, 8, 1), 4'hF, 1'b0, "DRAIN_CYCLES one");
-    watermark_case(32'h014, watermark_word(32, 8, 8, 255), 4'hF, 1'b0, "DRAIN_CYCLES 255");
+    rule_case(32'h014, watermark_word(20, 20, 1, 64), 4'hF, 1'b1, "WR_LOW equal to WR_HIGH");
+    rule_case(32'h014, watermark_word(20, 21, 1, 64), 4'hF, 1'b1, "WR_LOW above WR_HIGH");
+    rule_case(32'h014, watermark_word(20, 19, 1, 64), 4'hF, 1'b0, "WR_LOW one below WR_HIGH");
+    rule_case(32'h014, watermark_word(49, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 49");
+    rule_case(32'h014, watermark_word(63, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 63");
+    rule_case(32'h014, watermark_word(48, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 48");
+    rule_case(32'h014, watermark_word(32, 8, 0, 64), 4'hF, 1'b1, "DRAIN_MIN zero");
+    rule_case(32'h014, watermark_word(32, 8, 25, 64), 4'hF, 1'b1, "DRAIN_MIN above the gap");
+    rule_case(32'h014, watermark_word(32, 8, 24, 64), 4'hF, 1'b0, "DRAIN_MIN equal to the gap");
+    rule_case(32'h014, watermark_word(32, 8, 1, 64), 4'hF, 1'b0, "DRAIN_MIN one");
+    rule_case(32'h014, watermark_word(32, 8, 8, 0), 4'hF, 1'b1, "DRAIN_CYCLES zero");
+    rule_case(32'h014, watermark_word(32, 8, 8, 1), 4'hF, 1'b0, "DRAIN_CYCLES one");
+    rule_case(32'h014, watermark_word(32, 8, 8, 255), 4'hF, 1'b0, "DRAIN_CYCLES 255");
 
     // byte strobes: only the written lanes count
-    watermark_case(32'h014, watermark_word(0, 0, 0, 0), 4'h8, 1'b1, "DRAIN_CYCLES lane zero");
-    watermark_case(32'h014, watermark_word(8, 0, 0, 0), 4'h1, 1'b1, "WR_HIGH lane at WR_LOW");
-    watermark_case(32'h014, watermark_word(30, 0, 0, 0), 4'h1, 1'b0, "WR_HIGH lane 30");
-    watermark_case(32'h014, watermark_word(0, 0, 23, 0), 4'h4, 1'b1, "DRAIN_MIN lane above gap");
-    watermark_case(32'h014, watermark_word(0, 0, 22, 0), 4'h4, 1'b0, "DRAIN_MIN lane at gap");
-    watermark_case(32'h014, watermark_word(0, 30, 0, 0), 4'h0, 1'b0, "no lane written");
+    rule_case(32'h014, watermark_word(0, 0, 0, 0), 4'h8, 1'b1, "DRAIN_CYCLES lane zero");
+    rule_case(32'h014, watermark_word(8, 0, 0, 0), 4'h1, 1'b1, "WR_HIGH lane at WR_LOW");
+    rule_case(32'h014, watermark_word(30, 0, 0, 0), 4'h1, 1'b0, "WR_HIGH lane 30");
+    rule_case(32'h014, watermark_word(0, 0, 23, 0), 4'h4, 1'b1, "DRAIN_MIN lane above gap");
+    rule_case(32'h014, watermark_word(0, 0, 22, 0), 4'h4, 1'b0, "DRAIN_MIN lane at gap");
+    rule_case(32'h014, watermark_word(0, 30, 0, 0), 4'h0, 1'b0, "no lane written");
 
     // RT_RESERVE against WR_HIGH, through PAGE
-    watermark_case(32'h014, watermark_word(40, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 40");
-    watermark_case(32'h01C, 32'h0000_0807, 4'hF, 1'b0, "RT_RESERVE 8 with WR_HIGH 40");
-    watermark_case(32'h01C, 32'h0000_0907, 4'hF, 1'b1, "RT_RESERVE 9 with WR_HIGH 40");
-    watermark_case(32'h01C, 32'h0000_3F09, 4'h1, 1'b0, "IDLE_CLOSE lane beside a high reserve");
-    watermark_case(32'h01C, 32'h0000_3F00, 4'h2, 1'b1, "RT_RESERVE lane 63");
-    watermark_case(32'h014, watermark_word(41, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 41 with reserve 8");
-    watermark_case(32'h01C, 32'h0000_0000, 4'hF, 1'b0, "RT_RESERVE back to zero");
+    rule_case(32'h014, watermark_word(40, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 40");
+    rule_case(32'h01C, 32'h0000_0807, 4'hF, 1'b0, "RT_RESERVE 8 with WR_HIGH 40");
+    rule_case(32'h01C, 32'h0000_0907, 4'hF, 1'b1, "RT_RESERVE 9 with WR_HIGH 40");
+    rule_case(32'h01C, 32'h0000_3F09, 4'h1, 1'b0, "IDLE_CLOSE lane beside a high reserve");
+    rule_case(32'h01C, 32'h0000_3F00, 4'h2, 1'b1, "RT_RESERVE lane 63");
+    rule_case(32'h014, watermark_word(41, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 41 with reserve 8");
+    rule_case(32'h01C, 32'h0000_0000, 4'hF, 1'b0, "RT_RESERVE back to zero");
 
     check(range_refusals - refusals == 13, $sformatf(
           "%0d watermark refusals seen, expected 13", range_refusals - refusals));
