@@ -667,6 +667,10 @@ module fy_fsw_seq
       (cur_sp_o) && !table_req_o && !busy_o, clk_i, rst_ni)
   `FY_ASSERT(a_refused_not_self_refresh, (state_q == S_BUDGET) |-> !sr_mode_q && !init_q, clk_i,
              rst_ni)
+  // The register rules keep every table within the bound, so a self-refresh
+  // entry is never refused and must never settle past it either.
+  `FY_ASSERT(a_self_refresh_within_bound, (state_q == S_SETTLE) && sr_mode_q |-> !budget_refused_i,
+             clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
 endmodule

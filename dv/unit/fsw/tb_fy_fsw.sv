@@ -1717,6 +1717,42 @@ module tb_fy_fsw;
     check(switch_refused, "switch to the active set point cleared SWITCH_REFUSED");
   endtask
 
+  // SELF-REFRESH ENTRY AT THE BOUND
+  // The boot table gives a self-refresh entry W + tRP + 3 and tXSR + 3 of
+  // exactly seven tREFIpb each, 14 intervals in all, or 15 with tRFCab one
+  // cycle longer. The registers refuse a table past the bound, so the entry
+  // one past it must stop on a_self_refresh_within_bound of the sequencer.
+  localparam int unsigned EntryRefi = 11;
+
+  function automatic void entry_bound_table(input int unsigned sp, input bit one_past);
+    sp_timing[sp].t_rp       = 8'(RuleWaitMin);
+    sp_timing[sp].t_ras      = 8'(RuleWaitMin);
+    sp_timing[sp].t_rtp      = 8'(RuleWaitMin);
+    sp_timing[sp].t_wr       = 8'(RuleWaitMin);
+    sp_timing[sp].t_rfcpb    = 8'(RuleWaitMin);
+    sp_timing[sp].t_pbr2pbr  = 8'(RuleWaitMin);
+    sp_timing[sp].t_xp       = 8'(RuleWaitMin);
+    sp_timing[sp].t_rfcab    = 8'(7 * EntryRefi - 3 - RuleWaitMin + (one_past ? 1 : 0));
+    sp_timing[sp].t_xsr      = 8'(7 * EntryRefi - 3);
+    sp_timing[sp].t_refipb   = 12'(EntryRefi);
+  endfunction
+
+  task automatic test_sr_bound(input bit one_past);
+    int unsigned boot_sp;
+    int unsigned levels;
+    boot_sp = $urandom_range(2);
+    entry_bound_table(boot_sp, one_past);
+    run_init(boot_sp);
+    check(rule_intervals_sum(timing, timing, sp_mrw[boot_sp], 1'b1) == 14 + int'(one_past),
+          $sformatf("self-refresh entry of SP%0d spans %0d intervals", boot_sp,
+                    rule_intervals_sum(timing, timing, sp_mrw[boot_sp], 1'b1)));
+    levels = level_checks;
+    test_self_refresh_command();
+    check(level_checks > levels, "settle level of the self-refresh entry not checked");
+    $display("%0t: self-refresh entry of SP%0d at %0d intervals ran", $time, boot_sp,
+             14 + int'(one_past));
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1778,6 +1814,8 @@ module tb_fy_fsw;
         run_init($urandom_range(2));
         test_refuse();
       end
+      "sr_bound": test_sr_bound(1'b0);
+      "sr_past_bound": test_sr_bound(1'b1);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
     if (test inside {"pd_refresh", "pd_race", "pd_reentry"}) begin
