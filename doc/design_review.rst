@@ -117,6 +117,20 @@ Limits, errors and mode changes
      - A controller reset initializes the device again, and all DRAM content
        is undefined afterwards.
      - ``make top-reset-ctrl``, ``make top-p3rt-ctrl-reset-writes``
+   * - S1
+     - A self-refresh entry is never refused, and its first wait (the longest
+       of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is
+       limited by no register. With tREFIpb 1 and tRFCab 34 the entry spans
+       40 intervals before SRE, settles at -8 and can owe more than eight
+       refreshes.
+     - high
+     - The registers refuse a timing table write after which W + tRP + 3
+       exceeds 7 tREFIpb, which with the tXSR rule keeps every entry at 14
+       intervals or less. The sequencer checks in simulation that no
+       self-refresh entry settles past the bound.
+     - ``make unit-regs`` (``test_entry_rule``), ``make unit-fsw``
+       (``sr_bound``, and ``sr_past_bound`` stopped by
+       ``a_self_refresh_within_bound``)
 
 Budgets
 -------

@@ -557,16 +557,18 @@ PHY request. It raises ``INT_STATUS.SWITCH_REFUSED``, which is enabled by bit
 ``STATUS.SWITCH_REFUSED``. ``STATUS.SWITCH_REFUSED`` stays set until the next
 switch passes that check, and a reset of the controller also clears it. A
 command to the active set point copies no table and leaves the bit as it is,
-and so does a self-refresh entry, which is not refused. A refused switch
-raises no ``SWITCH_DONE``. A step-down of the error policy is checked in the
-same way and reports a refusal with the same two bits. The step-down is then
-dropped, and the next window over the error threshold requests it again.
+and so does a self-refresh entry. A refused switch raises no
+``SWITCH_DONE``. A step-down of the error policy is checked in the same way
+and reports a refusal with the same two bits. The step-down is then dropped,
+and the next window over the error threshold requests it again.
 
 Software can avoid a refusal by keeping every pair of set points it switches
 between within the bound. The registers refuse a tXSR or tREFIpb write after
 which a timing table has ``tXSR + 3`` greater than 7 times tREFIpb (see
 Registers), which keeps ``Nb`` of a switch with no MRW entry after the clock
-change at 7 or less.
+change at 7 or less. They also refuse a timing table write after which a
+self-refresh entry at that set point would have ``Na`` above 7, so every
+self-refresh entry is within the bound and none is refused.
 
 Settling ends when both channels have reached L. From then until admission
 opens, no refresh is pulled in and a postponed one is issued only when its
@@ -611,8 +613,10 @@ served. After a request, ``PD_IDLE`` idle cycles must also pass again.
 
 Self-refresh is entered for both channels on ``CMD`` (self-refresh entry) or
 after ``SR_IDLE`` idle cycles. Admission stops, the queues drain, the refresh
-credit is settled, and PREAB and SRE are issued. The block then asks the
-clock generator to stop ``cclk_i`` (``clk_stop_o``). The request is made only
+credit is settled, and PREAB and SRE are issued. The settle level is that of
+a switch from the active set point to itself with no MRW entry, which the
+register rules keep within the bound. The block then asks the clock generator
+to stop ``cclk_i`` (``clk_stop_o``). The request is made only
 after the ``pclk_i`` side holds the current status word and every pending
 interrupt event, so ``STATUS.SELF_REFRESH`` reads 1 and ``INT_STATUS`` is up
 to date while ``cclk_i`` is stopped. Self-refresh is left
@@ -881,13 +885,17 @@ Registers are 32 bits wide. Reads of an address not listed return zero with
 read-only fields are ignored. A write to the timing or MRW table of a set point
 is refused with ``PSLVERR`` while that table is locked by a switch or
 initialization, or when it belongs to the active set point after
-``STATUS.INIT_DONE``. Three more writes are refused with ``PSLVERR`` and leave
+``STATUS.INIT_DONE``. Four more writes are refused with ``PSLVERR`` and leave
 every register as it was:
 
 - a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written);
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 3 greater than 7 times tREFIpb, with a tXSR of 0 taken as 1. A
   tREFIpb of 0 is therefore always refused.
+- a write to a timing table after which that table has W + tRP + 3 greater
+  than 7 times tREFIpb, where W is the longest of tRFCab, tRFCpb, tpbR2pbR,
+  tRAS, tRTP, tWR and tXP and a wait of 0 is taken as 1 (the self-refresh
+  entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which WR_LOW < WR_HIGH <= 48 -
   RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW or DRAIN_CYCLES > 0 no longer
   holds, with the fields taken after the byte strobes are applied (the
