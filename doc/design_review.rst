@@ -120,9 +120,9 @@ Limits, errors and mode changes
    * - S1
      - A self-refresh entry is never refused, and its first wait (the longest
        of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is
-       limited by no register. With tREFIpb 1 and tRFCab 34 the entry spans
-       40 intervals before SRE, settles at -8 and can owe more than eight
-       refreshes.
+       limited by no register. SP1 with tXSR 4, tREFIpb 1 and the reset
+       tRFCab of 34 passes the tXSR rule, yet its entry spans 40 intervals
+       before SRE, settles at -8 and can owe more than eight refreshes.
      - high
      - The registers refuse a timing table write after which W + tRP + 3
        exceeds 7 tREFIpb, which with the tXSR rule keeps every entry at 14
