@@ -21,6 +21,9 @@ class fy_test_reg_map extends fy_test;
   localparam int TimingRegs = 21;
   localparam int XsrIndex = 18;
   localparam int RefiIndex = 20;
+  localparam int RpIndex = 1;
+  localparam int EntryWaits = 7;
+  localparam int EntryWait[EntryWaits] = '{2, 3, 4, 11, 12, 13, 16};  // tRAS to tXP
   localparam int MrwEntries = 8;
 
   localparam logic [31:0] StatusInitDone = 32'h0000_0004;
@@ -372,17 +375,25 @@ class fy_test_reg_map extends fy_test;
   task timing_fields(int sp);
     logic [11:0] xsr;
     logic [11:0] refi;
+    logic [11:0] rp;
     xsr  = timing_addr(sp, XsrIndex);
     refi = timing_addr(sp, RefiIndex);
+    rp   = timing_addr(sp, RpIndex);
+
+    // With tREFIpb at its largest every wait fits both interval rules
+    accept(refi, '1, 32'h0000_0FFF);
     for (int k = 0; k < TimingRegs; k++) begin
       if (k == XsrIndex || k == RefiIndex) continue;
       ones_and_zeros(timing_addr(sp, k), 32'h0000_00FF);
     end
-
-    // tXSR + 3 against 7 times tREFIpb, with a tXSR of 0 taken as 1
-    accept(refi, '1, 32'h0000_0FFF);
     accept(xsr, '1, 32'h0000_00FF);
     accept(xsr, '0, '0);
+
+    // tRP and the self-refresh entry waits at 1
+    accept(rp, 32'd1, 32'd1);
+    foreach (EntryWait[k]) accept(timing_addr(sp, EntryWait[k]), 32'd1, 32'd1);
+
+    // tXSR + 3 against 7 times tREFIpb, with a tXSR of 0 taken as 1
     refuse(refi, '0, "a tREFIpb of 0");
     accept(refi, 32'd1, 32'd1);
     accept(xsr, 32'd4, 32'd4);
@@ -393,7 +404,26 @@ class fy_test_reg_map extends fy_test;
     refuse(refi, 32'd1, "tREFIpb 1 with tXSR 11");
     refuse(refi, '0, "a tREFIpb of 0");
     accept(xsr, '0, '0);
+
+    // W + tRP + 3 against 7 times tREFIpb, each wait of W at the edge
+    foreach (EntryWait[k]) begin
+      accept(timing_addr(sp, EntryWait[k]), 32'd10, 32'd10);
+      refuse(timing_addr(sp, EntryWait[k]), 32'd11, "the self-refresh entry rule, W 11 at tREFIpb 2");
+      refuse(rp, 32'd2, "the self-refresh entry rule, tRP 2 with W 10 at tREFIpb 2");
+      refuse(refi, 32'd1, "the self-refresh entry rule, W 10 at tREFIpb 1");
+      accept(timing_addr(sp, EntryWait[k]), 32'd1, 32'd1);
+    end
+    foreach (EntryWait[k]) accept(timing_addr(sp, EntryWait[k]), '0, '0);
+    accept(rp, 32'd10, 32'd10);
+    refuse(rp, 32'd11, "the self-refresh entry rule, tRP 11 with every wait 0, taken as 1");
+
+    // Back to the reset table, tREFIpb first
     accept(refi, reset_value[refi], reset_value[refi]);
+    accept(rp, reset_value[rp], reset_value[rp]);
+    foreach (EntryWait[k]) begin
+      accept(timing_addr(sp, EntryWait[k]), reset_value[timing_addr(sp, EntryWait[k])],
+             reset_value[timing_addr(sp, EntryWait[k])]);
+    end
     accept(xsr, reset_value[xsr], reset_value[xsr]);
   endtask
 

@@ -314,6 +314,8 @@ class fy_test_switch_refused extends fy_test_feature;
   localparam logic [31:0] IntRefused = 32'h10;
   localparam int TxsrField = 18;
   localparam int RefiField = 20;
+  localparam int EntryFields = 8;
+  localparam int EntryField[EntryFields] = '{1, 2, 3, 4, 11, 12, 13, 16};
 
   logic [AXI_ADDR_W-1:0] pages[$];
   logic [AXI_ADDR_W-1:0] error_blocks[$];
@@ -396,17 +398,32 @@ class fy_test_switch_refused extends fy_test_feature;
     if (slverr != refuse || (refuse && new_value !== old_value) ||
         (!refuse && new_value !== 32'(value))) begin
       fy_tb_log::error("switch-refused", $sformatf(
-                       "SP%0d %s write %0d: PSLVERR %0b, expected %0b, reads %0d after it, %0d before",
-                       sp, fy_switch_bound::pick(field == TxsrField, "tXSR", "tREFIpb"), value, slverr, refuse, new_value,
-                       old_value));
+                       "SP%0d timing register %0d write %0d: PSLVERR %0b, expected %0b, reads %0d after it, %0d before",
+                       sp, field, value, slverr, refuse, new_value, old_value));
+    end
+  endtask
+
+  // tRP and the self-refresh entry waits (tRAS, tRTP, tWR, tRFCpb, tRFCab,
+  // tpbR2pbR, tXP) of one table, set to one value or back to saved ones
+  task entry_waits(int sp, int unsigned value, inout logic [31:0] saved[EntryFields]);
+    foreach (EntryField[k]) begin
+      if (value == 0) begin
+        table_write(sp, EntryField[k], saved[k], 0);
+      end else begin
+        env.reg_read(timing_addr(sp, EntryField[k]), saved[k]);
+        table_write(sp, EntryField[k], value, 0);
+      end
     end
   endtask
 
   // SP2 at the reset tREFIpb of 19 takes tXSR up to 130, and with tXSR 130
-  // tREFIpb down to 19. SP1 with tREFIpb 1 takes tXSR up to 4, and a tXSR
-  // of 0 counts as 1. A tREFIpb of 0 is always refused. Both tables end at
+  // tREFIpb down to 19. With its reset waits SP1 refuses tREFIpb 1 under
+  // the self-refresh entry rule (tRFCab 34 + tRP 3 + 3 > 7), and with tRP
+  // and those waits at 1 it takes tREFIpb 1 and tXSR up to 4, and a tXSR of
+  // 0 counts as 1. A tREFIpb of 0 is always refused. Both tables end at
   // their reset values, which the device model keeps.
   task register_rule();
+    logic [31:0] saved[EntryFields];
     table_write(2, TxsrField, 130, 0);
     table_write(2, TxsrField, 131, 1);
     table_write(2, RefiField, 18, 1);
@@ -416,11 +433,14 @@ class fy_test_switch_refused extends fy_test_feature;
     table_write(2, TxsrField, 18, 0);
 
     table_write(1, TxsrField, 4, 0);
+    table_write(1, RefiField, 1, 1);
+    entry_waits(1, 1, saved);
     table_write(1, RefiField, 1, 0);
     table_write(1, TxsrField, 5, 1);
     table_write(1, TxsrField, 0, 0);
     table_write(1, RefiField, 0, 1);
     table_write(1, RefiField, 39, 0);
+    entry_waits(1, 0, saved);
     table_write(1, TxsrField, 35, 0);
     figure("switch-refused", $sformatf(
            "%0d timing writes around tXSR + 3 = 7 tREFIpb, each with the expected PSLVERR and read-back",
