@@ -117,20 +117,6 @@ Limits, errors and mode changes
      - A controller reset initializes the device again, and all DRAM content
        is undefined afterwards.
      - ``make top-reset-ctrl``, ``make top-p3rt-ctrl-reset-writes``
-   * - S1
-     - A self-refresh entry is never refused, and its first wait (the longest
-       of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is
-       limited by no register. SP1 with tXSR 4, tREFIpb 1 and the reset
-       tRFCab of 34 passes the tXSR rule, yet its entry spans 40 intervals
-       before SRE, settles at -8 and can owe more than eight refreshes.
-     - high
-     - The registers refuse a timing table write after which W + tRP + 3
-       exceeds 7 tREFIpb, which with the tXSR rule keeps every entry at 14
-       intervals or less. The sequencer checks in simulation that no
-       self-refresh entry settles past the bound.
-     - ``make unit-regs`` (``test_entry_rule``), ``make unit-fsw``
-       (``sr_bound``, and ``sr_past_bound`` stopped by
-       ``a_self_refresh_within_bound``)
 
 Budgets
 -------
@@ -386,3 +372,18 @@ reads. One reviewer checked the change.
      - ``make unit-qos`` (``rt_space_wait``), ``make unit-mapq`` (``full``),
        ``make top-p3rt-rt-drain-share``, ``make top-p3rt-rt-isolation``
        (met with port 0 as the victim, not yet with port 1)
+   * - D7
+     - A self-refresh entry is never refused, and its first wait (the longest
+       of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is
+       limited by no register. SP1 with tXSR 4, tREFIpb 1 and the reset
+       tRFCab of 34 passes the tXSR rule, yet its entry spans 40 intervals
+       before SRE, settles at -8 and can owe more than eight refreshes.
+     - high
+     - The registers refuse a timing table write after which W + tRP + 3
+       exceeds 7 tREFIpb, which with the tXSR rule keeps every entry at 14
+       intervals or less. The sequencer checks in simulation that no
+       self-refresh entry settles past the bound.
+     - ``make unit-regs`` (``test_entry_rule``), ``make unit-fsw``
+       (``sr_bound``, and ``sr_past_bound`` stopped by
+       ``a_self_refresh_within_bound``), ``make top-reg-map``,
+       ``make top-switch-refused``

@@ -225,17 +225,15 @@ yet built, with its reason.
   machine's memory limit while layouts ran beside it, before the C++
   compile. No netlist synthesized at reduced sizes was tried, because the
   variant tops take their queue depth and port counts from the package.
-- A self-refresh entry is never refused, and its first wait (the longest of
-  tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is not limited
-  by a register, so an entry past the settle bound runs with the level at -8
-  and can owe more than eight refreshes.
 - The settle allowance after the clock change (3 cycles) has no margin: a
   probe with every allowance at zero filled the after window exactly in one
   case. `a_after_within_budget` checks it in every test.
-- The two-aclk-cycle SLVERR window after `cresetn_i` falls holds only while
-  the reset notice resolves in its nominal synchronizer time. When it
-  resolves one cycle late, as the metastability model of the port bench
-  shows, an address can still be accepted in the third cycle.
+- An AR or AW can be accepted on the first two `aclk_i` edges after
+  `cresetn_i` falls, and on the third when the first stage of the reset
+  notice's synchronizer resolves late. Every address accepted in that window
+  is answered with SLVERR and never reaches the controller (the `meta` build
+  of `make unit-port` takes 4 to 7 ARs and 4 to 9 AWs per seed on the third
+  edge, each answered so). The window of the specification is two cycles.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
