@@ -11,7 +11,11 @@ TEST_RESULTS := $(TEST_DIR)/results.txt
 UNIT_TESTS := unit-common unit-dev unit-qos unit-refresh unit-sched unit-port unit-mapq unit-rdret unit-regs unit-fsw tb-selftest
 TOP_TESTS :=
 
-VERILATOR ?= verilator
+# Verilator compiles each C++ file of its output on its own instead of in
+# groups, so a mutant copy recompiles only the files its change reaches and
+# takes the rest from the compiler cache.
+VERILATOR_OUTPUT := --output-groups 0
+VERILATOR ?= verilator $(VERILATOR_OUTPUT)
 SLANG ?= slang
 YOSYS ?= yosys
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -19,6 +23,23 @@ FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 COMMON_RTL := $(wildcard rtl/common/*.sv rtl/common/*.svh)
+
+# COMPILER CACHE
+# Where ccache is installed, Verilator compiles its C++ through it
+# (OBJCACHE of verilated.mk), with the cache under build/ so that a clean
+# clone with an empty HOME can use it. The mutant copies are given the cache
+# and base folder of the repository they were copied from. Verilator output
+# that a mutant leaves unchanged, and its runtime library, are then compiled
+# once. The sloppiness is what ccache asks for with Verilator's precompiled
+# headers.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_MAXSIZE ?= 5G
+endif
 
 .PHONY: all lint elab test model clean unit-tests top-tests unit-common \
 	$(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS)) elab-ram-macros

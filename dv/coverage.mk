@@ -14,7 +14,7 @@ COV_TEST_JOBS ?= $(TEST_JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 ifeq ($(COVERAGE),1)
-VERILATOR := $(abspath dv/coverage/verilator-cov)
+VERILATOR := $(abspath dv/coverage/verilator-cov) $(VERILATOR_OUTPUT)
 export FY_COV_DAT_DIR := $(abspath $(COV_DAT_DIR))
 export FY_COV_BUILD := $(COV_DIR)
 export FY_COV_FLAGS := $(COV_FLAGS)

@@ -19,6 +19,12 @@ MAX_WAIVED=2
 LINE_DRIFT=40
 PROOF_LIMIT=3600
 
+# COMPILER CACHE
+# Every copy compiles through the cache of this repository (see the Makefile),
+# with this folder as the base, so copies at different paths share objects.
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+export CCACHE_BASEDIR=$PWD
+
 submake() {
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory JOBS=2 "$@"
 }
