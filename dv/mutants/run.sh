@@ -98,7 +98,7 @@ prune() {
 # Each unit first runs unmodified on a copy. It must pass, and its wall time
 # sets the time-out of its mutants.
 baseline() {
-  local unit=$1 test=$2 dir=$OUT/base_$unit start result
+  local unit=$1 test=$2 dir=$OUT/base_$unit start result elapsed
   fresh_copy "$dir"
   start=$SECONDS
   result=$(build_and_test "$dir" "$test" "$BASE_LIMIT")
@@ -106,9 +106,12 @@ baseline() {
     survived) result=pass ;;
     killed) result=fail ;;
   esac
-  printf '%s\t%s\n' "$result" $((SECONDS - start)) > "$dir/result"
+  elapsed=$((SECONDS - start))
   prune "$dir"
-  printf 'baseline %-8s %-10s %5d s\n' "$unit" "$result" $((SECONDS - start))
+  # The rows of the unit start once this file is there, so it is written last
+  printf '%s\t%s\n' "$result" "$elapsed" > "$dir/result.new"
+  mv "$dir/result.new" "$dir/result"
+  printf 'baseline %-8s %-10s %5d s\n' "$unit" "$result" "$elapsed"
 }
 
 # ONE MUTANT
@@ -179,6 +182,14 @@ for name in "$@"; do
   [[ $name =~ ^m[0-9]+$ ]] || grep -qx "$name" <<< "$units" || echo "run.sh: no rows drawn for $name"
 done
 
+# Results of an earlier run must not start a row or stand in the summary.
+for unit in $units; do
+  rm -rf "${OUT:?}/base_$unit"
+done
+cut -f1 <<< "$rows" | while read -r id; do
+  rm -f "$OUT/$id/result"
+done
+
 pool() {
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
     wait -n
@@ -186,44 +197,98 @@ pool() {
   "$@" < /dev/null &
 }
 
-for unit in $units; do
+# SCHEDULE
+# Baselines start first, those of the units with the most rows first. A row
+# starts as soon as the baseline of its own unit has ended, not after every
+# baseline. Of the rows that can start, those of the unit with the longest
+# baseline go first, so that no long copy is left to run alone at the end.
+for unit in $(cut -f2 <<< "$rows" | sort | uniq -c | sort -k1,1nr -k2,2 | awk '{ print $2 }'); do
   pool baseline "$unit" "$(awk -F'\t' -v u="$unit" '$2 == u { print $8; exit }' <<< "$rows")"
 done
-wait
 
-while IFS=$'\t' read -r id unit kind file line old new test status; do
+no_baseline() {
+  mkdir -p "$OUT/$1"
+  printf '%s\t%s\t%s\t%s:%s\tno baseline\t0\t\n' "$1" "$2" "$3" "$4" "$5" > "$OUT/$1/result"
+  printf '%-4s %-8s %-8s %-32s no baseline\n' "$1" "$2" "$3" "$4:$5"
+}
+
+mapfile -t pending <<< "$rows"
+while [ "${#pending[@]}" -gt 0 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do
+    wait -n
+  done
+  pick=""
+  longest=-1
+  for i in "${!pending[@]}"; do
+    unit=$(cut -f2 <<< "${pending[i]}")
+    [ -f "$OUT/base_$unit/result" ] || continue
+    base=$(cut -f2 "$OUT/base_$unit/result")
+    if [ "$base" -gt "$longest" ]; then
+      longest=$base
+      pick=$i
+    fi
+  done
+  if [ -z "$pick" ]; then
+    # Every baseline still missing has ended without a result when nothing runs
+    if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
+      for i in "${!pending[@]}"; do
+        IFS=$'\t' read -r id unit kind file line _ <<< "${pending[i]}"
+        no_baseline "$id" "$unit" "$kind" "$file" "$line"
+      done
+      pending=()
+    else
+      wait -n
+    fi
+    continue
+  fi
+  IFS=$'\t' read -r id unit kind file line old new test status <<< "${pending[pick]}"
+  unset 'pending[pick]'
   if [ "$(cut -f1 "$OUT/base_$unit/result")" != pass ]; then
-    mkdir -p "$OUT/$id"
-    printf '%s\t%s\t%s\t%s:%s\tno baseline\t0\t\n' "$id" "$unit" "$kind" "$file" "$line" \
-      > "$OUT/$id/result"
-    printf '%-4s %-8s %-8s %-32s no baseline\n' "$id" "$unit" "$kind" "$file:$line"
+    no_baseline "$id" "$unit" "$kind" "$file" "$line"
     continue
   fi
   pool mutant "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" "$status"
-done <<< "$rows"
-wait
+done
 
 # EQUIVALENCE PROOFS
 # A survivor whose status reads "equivalent (make <target>): <reason>" passes
-# only when that target exits 0 in this run. Each target runs once, on the
-# repository itself rather than a mutant copy, and writes under OUT. Such a
-# row is not a waiver.
+# only when that target exits 0 in this run. Each target named by a drawn row
+# runs once, on the repository itself rather than a mutant copy, and writes
+# under OUT. It starts beside the last rows instead of after them, and its
+# exit code is read only for a survivor. Such a row is not a waiver.
+prove() {
+  timeout -k 30 "$PROOF_LIMIT" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    make --no-print-directory JOBS=2 BUILD="$OUT/proofs" "$1" \
+    < /dev/null > "$OUT/proof_$1.log" 2>&1
+  echo $? > "$OUT/proof_$1.rc"
+}
+
 declare -A proof_rc
+while IFS=$'\t' read -r _ _ _ _ _ _ _ _ status; do
+  [[ $status =~ ^equivalent\ \(make\ ([[:alnum:]_.-]+)\):\ [^[:space:]] ]] || continue
+  target=${BASH_REMATCH[1]}
+  [ -z "${proof_rc[$target]+set}" ] || continue
+  proof_rc[$target]=started
+  rm -f "$OUT/proof_$target.rc"
+  prove "$target" &
+done <<< "$rows"
+target=""
+wait
+
+# A proof that left no exit code fails
+for target in "${!proof_rc[@]}"; do
+  proof_rc[$target]=$(cat "$OUT/proof_$target.rc" 2> /dev/null || echo none)
+done
+target=""
 
 while IFS=$'\t' read -r id _ _ _ _ _ _ _ status; do
-  [[ $status == equivalent* ]] || continue
+  [[ $status == equivalent* && -f $OUT/$id/result ]] || continue
   result=$(cut -f5 "$OUT/$id/result")
   [[ $result == survived || $result == timeout ]] || continue
   detail=$(cut -f7 "$OUT/$id/result")
   if [[ $status =~ ^equivalent\ \(make\ ([[:alnum:]_.-]+)\):\ [^[:space:]] ]]; then
     target=${BASH_REMATCH[1]}
-    if [ -z "${proof_rc[$target]+set}" ]; then
-      timeout -k 30 "$PROOF_LIMIT" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-        make --no-print-directory JOBS=2 BUILD="$OUT/proofs" "$target" \
-        < /dev/null > "$OUT/proof_$target.log" 2>&1
-      proof_rc[$target]=$?
-    fi
-    if [ "${proof_rc[$target]}" -eq 0 ]; then
+    if [ "${proof_rc[$target]}" = 0 ]; then
       verdict="$result, equivalent"
     else
       verdict="$result, not proved"
@@ -243,7 +308,14 @@ done <<< "$rows"
 # SUMMARY
 # Only killed, waived and proved equivalent rows pass. A row that no longer
 # builds or whose line is gone must leave the table.
-cut -f1 <<< "$rows" | while read -r id; do cat "$OUT/$id/result"; done > "$OUT/results.tsv"
+# A row that ended without writing its result fails as well.
+while IFS=$'\t' read -r id unit kind file line _; do
+  if [ -f "$OUT/$id/result" ]; then
+    cat "$OUT/$id/result"
+  else
+    printf '%s\t%s\t%s\t%s:%s\tno result\t0\t\n' "$id" "$unit" "$kind" "$file" "$line"
+  fi
+done <<< "$rows" > "$OUT/results.tsv"
 echo
 awk -F'\t' '{ n[$5]++ } END { for (s in n) printf "%-16s %d\n", s, n[s] }' "$OUT/results.tsv" | sort
 bad=$(awk -F'\t' '$5 != "killed" && $5 !~ /, (waived|equivalent)$/' "$OUT/results.tsv")
