@@ -134,10 +134,25 @@ unit-tests:
 top-tests: tb-build-p4 tb-build-p3rt
 	$(call run_tests,$(TOP_TESTS))
 
+# The two top-level benches take longest to build. Each is built by a make
+# of its own while the unit tests run, and the top tests start once both
+# builds have ended. A failed build stops the target with its log, as it
+# would as a prerequisite of top-tests.
 test:
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_RESULTS) $(TEST_DIR)/summary.txt $(TEST_DIR)/run_times.txt
-	@FY_RUN_TIMES=$(abspath $(TEST_DIR)/run_times.txt) $(MAKE) --no-print-directory unit-tests top-tests
+	@export FY_RUN_TIMES=$(abspath $(TEST_DIR)/run_times.txt); \
+	$(MAKE) --no-print-directory tb-build-p4 > $(TEST_DIR)/tb-build-p4.log 2>&1 & p4=$$!; \
+	$(MAKE) --no-print-directory tb-build-p3rt > $(TEST_DIR)/tb-build-p3rt.log 2>&1 & p3rt=$$!; \
+	$(MAKE) --no-print-directory unit-tests; status=$$?; \
+	for variant in p4 p3rt; do \
+	  eval pid=\$$$$variant; \
+	  wait $$pid && continue; \
+	  cat $(TEST_DIR)/tb-build-$$variant.log; \
+	  echo "tb-build-$$variant: FAIL"; \
+	  status=1; \
+	done; \
+	test $$status -eq 0 && $(MAKE) --no-print-directory top-tests
 	@passed=$$(grep -c '^PASS' $(TEST_RESULTS) || true); \
 	failed=$$(grep -c '^FAIL' $(TEST_RESULTS) || true); \
 	known=$$(grep -c '^KNOWN' $(TEST_RESULTS) || true); \
