@@ -316,9 +316,10 @@ and ``dv/coverage/report.py`` writes the figures of ``rtl/`` per unit and in
 total to ``build/cov/summary.txt``. The testbench's own code is left out.
 
 ``make coverage`` is ``make test COVERAGE=1`` followed by
-``make coverage-report``. CI runs ``make lint test elab COVERAGE=1`` and then
-``make coverage-report``, so the suite runs once. The test results count as
-in ``make test``, so a failed test fails ``make coverage`` as well.
+``make coverage-report``. CI runs ``make test COVERAGE=1``, with
+``make lint elab COVERAGE=1`` beside it, and then ``make coverage-report``, so
+the suite runs once. The test results count as in ``make test``, so a failed
+test fails ``make coverage`` as well.
 
 A bench built for coverage is run through a short script that
 ``dv/coverage/verilator-cov`` writes next to the executable. It names the data
@@ -493,8 +494,9 @@ Running the proofs
 ------------------
 
 ``make formal`` runs every proof of ``FORMAL_PROOFS`` side by side,
-``FORMAL_JOBS`` at a time (by default one per core), and CI runs it after the
-tests. Each proof has ``FORMAL_TIMEOUT`` (2,400 s) of wall time. The rules are:
+``FORMAL_JOBS`` at a time (by default one per core), and CI runs it in the
+background beside the tests, as it does ``make formal-sim``. Each proof has
+``FORMAL_TIMEOUT`` (2,400 s) of wall time. The rules are:
 
 - a proof passes only when SymbiYosys ends in PASS;
 - a proof listed in ``FORMAL_KNOWN_ISSUES`` must end in FAIL, and is then
@@ -676,9 +678,10 @@ Equivalent mutants
 A row of the mutant table that survives its unit test must be killed by a new
 test, waived (at most two rows), or proved equivalent. A proved row has the
 status ``equivalent (make <target>): <reason>`` and is not counted as a
-waiver. After the mutants have run, ``dv/mutants/run.sh`` runs the named target
-once on the unmodified repository, and the row passes only if that target
-exits 0 in the same run. A missing or malformed target name fails the row.
+waiver. Once the last row has started, ``dv/mutants/run.sh`` runs each
+target named in the drawn rows once on the unmodified repository, beside the
+rows still running, and a surviving row passes only if its target exits 0 in
+the same run. A missing or malformed target name fails the row.
 
 ``make mutant-equiv`` runs the proofs of ``formal/mutants/mutants.sby``, one
 task per row in ``MUTANT_EQUIV``, and fails on any status but PASS. Each task
