@@ -45,6 +45,12 @@ Units
      - qos lines and branches
      - ``unit-qos`` (``share_regulated``, ``share_space``), ``top-isolation``,
        ``top-p3rt-share-limit16``
+   * - QoS: no slot for a port over budget while a port within budget has
+       a request for the channel, and the real-time port's entries count
+       against ``PAGE.RT_RESERVE``
+     - qos and mapq lines and branches
+     - ``unit-qos`` (``rt_space_wait``), ``unit-mapq`` (``full``),
+       ``top-p3rt-rt-drain-share``, ``top-p3rt-rt-isolation``
    * - QoS: weighted deficit arbitration
      - qos lines and branches
      - ``unit-qos`` (``weights``, ``share_ch0``, ``share_both``), ``top-isolation``
@@ -129,6 +135,11 @@ Units
    * - Registers: APB4 file, timing tables shadowed per set point
      - regs lines and branches
      - ``unit-regs``, ``top-apb-errors``, ``top-stress``
+   * - Registers: every field's reset value, access, read-back and refusal
+       as the register map gives it
+     - regs lines and branches
+     - ``top-reg-map``, ``top-p3rt-reg-map``, ``top-reg-map-cmd-pending``,
+       ``top-p3rt-reg-map-cmd-pending``
    * - Registers: per-port byte and latency counters
      - regs and port lines and branches
      - ``unit-port``, ``top-counters``, ``top-p3rt-counters``
@@ -163,10 +174,16 @@ Errors and refused commands
        rule, with every byte-strobe case
      - regs lines and branches
      - ``unit-regs``
-   * - Refused commands: CMD while a command is pending
+   * - APB errors: a timing write that breaks the tXSR rule or the
+       self-refresh entry rule
+     - regs lines and branches, ``a_self_refresh_within_bound``
+     - ``unit-regs`` (``test_entry_rule``), ``unit-fsw`` (``sr_bound``,
+       ``sr_past_bound``), ``top-reg-map``, ``top-switch-refused``
+   * - Refused commands: CMD while a command is pending, and a CMD write
+       with OP 0 or PSTRB[0] low ignored then
      - regs lines and branches
      - ``top-apb-errors``, ``top-p3rt-apb-errors`` (``INT_STATUS.CMD_REFUSED``
-       after every refused write)
+       after every refused write), ``top-reg-map-cmd-pending``
 
 Corner cases
 ------------
