@@ -48,11 +48,14 @@ $(TB_BIN_P3RT): $(TB_DEPS)
 
 # One run per seed. A run passes only when it exits clean and prints its PASS
 # line, so a crash, an assertion stop, a wall-time cut or a missing line is a
-# failure.
+# failure. TOP_SEEDS replaces the listed seeds of the test, to try new ones
+# (make top-random TOP_SEEDS="11 12").
+TOP_SEEDS ?=
+
 define tb_test_rule
 $(call TB_TARGET,$(1),$(2)): $(if $(filter p3rt,$(2)),$(TB_BIN_P3RT),$(TB_BIN_P4))
 	@mkdir -p $(TB_DIR)/logs
-	@status=0; for seed in $(call TB_SEEDS,$(1),$(2)); do \
+	@status=0; for seed in $(or $(TOP_SEEDS),$(call TB_SEEDS,$(1),$(2))); do \
 	  log=$(TB_DIR)/logs/$(2)_$(1)_$$$$seed.log; \
 	  $(TB_RUN_LIMIT) $(if $(filter p3rt,$(2)),$(TB_BIN_P3RT),$(TB_BIN_P4)) +test=$(1) +seed=$$$$seed > $$$$log 2>&1; code=$$$$?; \
 	  line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
