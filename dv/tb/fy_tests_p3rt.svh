@@ -978,11 +978,49 @@ class fy_test_rt_watermark extends fy_test_rt;
   logic [7:0] watermark = 8'h80;
   int unsigned timeout = 3000;
   int unsigned hold = 1500;
+  int unsigned busy_depth = 6;
+  int unsigned busy_ar_gap = 0;
+  bit watch_idle;  // count idle cycles of the real-time port
+  longint watch_from;  // up to the first SRE after this cycle
+  int unsigned idle_cycles;
 
+  // +wm_depth and +wm_ar_gap override the busy streams, to see the idle
+  // check fire (+wm_depth=2 +wm_ar_gap=30 leaves idle windows).
   function new(fy_tb_env env);
     super.new(env);
     min_checked = 100;
+    void'($value$plusargs("wm_depth=%d", busy_depth));
+    void'($value$plusargs("wm_ar_gap=%d", busy_ar_gap));
   endfunction
+
+  // An idle real-time port ends the wait, so the busy cases are valid only
+  // while the port holds a read or drives ARVALID in every aclk cycle.
+  task idle_monitor();
+    fork
+      forever begin
+        @(negedge env.axi_vif[RtPort].aclk);
+        if (watch_idle && env.axi_vif[RtPort].aresetn === 1'b1 &&
+            env.master[RtPort].reads_out == 0 && env.axi_vif[RtPort].arvalid !== 1'b1 &&
+            first_sre_after(watch_from) < 0) begin
+          idle_cycles++;
+        end
+      end
+    join_none
+  endtask
+
+  task start_idle_count();
+    idle_cycles = 0;
+    watch_from  = mon.cycle();
+    watch_idle  = 1;
+  endtask
+
+  task check_busy(string what);
+    watch_idle = 0;
+    if (idle_cycles != 0) begin
+      fy_tb_log::error("rt-watermark", $sformatf(
+                       "%s: real-time port idle in %0d aclk cycles of the wait", what, idle_cycles));
+    end
+  endtask
 
   task check_timeout_bit(string what, bit expected);
     logic [31:0] status;
@@ -1022,12 +1060,20 @@ class fy_test_rt_watermark extends fy_test_rt;
     end
     env.master[RtPort].r_ready_pct = 100;
 
+    // The busy streams keep six reads offered with no AR gap. With the
+    // default gap, every read could complete while the next AR was held
+    // back, and such an idle window legally ends the wait.
+    env.master[RtPort].ar_gap_pct = busy_ar_gap;
+    idle_monitor();
+
     // Busy, level reaches the watermark
     env.rt_level = 8'h20;
-    rt_stream(2, 1, 8, 0);
+    rt_stream(busy_depth, 1, 8, 0);
     wait_cycles(500);
+    start_idle_count();
     write_switch(1, cmd);
     wait_cycles(hold);
+    check_busy("busy port");
     if (env.master[RtPort].pending() == 0) fy_tb_log::error("rt-watermark", "real-time port idle");
     if (first_sre_after(cmd) >= 0) begin
       fy_tb_log::error("rt-watermark", "SRE before the level reached the watermark");
@@ -1053,7 +1099,7 @@ class fy_test_rt_watermark extends fy_test_rt;
     no_wait_case("idle port", 0);
 
     // In reset, with reads in flight when it starts
-    rt_stream(2, 1, 8, 0);
+    rt_stream(busy_depth, 1, 8, 0);
     wait_cycles(500);
     env.axi_vif[RtPort].aresetn = 1'b0;
     no_wait_case("port in reset", 1);
@@ -1062,8 +1108,10 @@ class fy_test_rt_watermark extends fy_test_rt;
     wait_cycles(500);
 
     // Busy, level held low
+    start_idle_count();
     write_switch(0, cmd);
     wait_switch_done(0, 200us);
+    check_busy("level held low");
     sre = first_sre_after(cmd);
     figure("rt-watermark", $sformatf(
            "busy port, level held low: SRE %0d cycles after the command (timeout %0d)", sre - cmd,
