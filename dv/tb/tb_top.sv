@@ -329,6 +329,23 @@ module tb_top;
   );
 `endif
 
+  // DUT SIZES
+  // A reduced build defines FY_TB_SIZES and sets these with -G. They go down
+  // by defparam, so that the instance stays the same for the stand-in and the
+  // netlist, which take no parameters.
+`ifdef FY_TB_SIZES
+  parameter int unsigned DEPTH = QUEUE_DEPTH;
+  parameter int unsigned MAX_READS = fy_pkg::MAX_READS;
+  parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS;
+  parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH;
+  parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH;
+  parameter int unsigned READ_FIFO_DEPTH = fy_port_pkg::READ_FIFO_DEPTH;
+
+  defparam u_dut.DEPTH = DEPTH, u_dut.MAX_READS = MAX_READS, u_dut.ROB_BANK_SLOTS = ROB_BANK_SLOTS,
+      u_dut.CMD_FIFO_DEPTH = CMD_FIFO_DEPTH, u_dut.DATA_FIFO_DEPTH = DATA_FIFO_DEPTH,
+      u_dut.READ_FIFO_DEPTH = READ_FIFO_DEPTH;
+`endif
+
   // TEST
   initial begin
     fy_tb_env env;

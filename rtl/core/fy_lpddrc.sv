@@ -2,10 +2,18 @@
 module fy_lpddrc
   import fy_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS  = MAX_PORTS,
-    parameter int unsigned RT_PORT    = MAX_PORTS,    // MAX_PORTS means no real-time port
-    parameter int unsigned DEPTH      = QUEUE_DEPTH,
-    parameter int unsigned APB_ADDR_W = 12
+    parameter int unsigned NUM_PORTS = MAX_PORTS,
+    parameter int unsigned RT_PORT = MAX_PORTS,  // MAX_PORTS means no real-time port
+    parameter int unsigned DEPTH = QUEUE_DEPTH,
+    parameter int unsigned APB_ADDR_W = 12,
+    // Port sizes, the package values by default
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,
+    parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS,
+    parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH,
+    parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH,
+    parameter int unsigned READ_FIFO_DEPTH = fy_port_pkg::READ_FIFO_DEPTH
+    /* verilator lint_on VARHIDDEN */
 ) (
     // CLOCKS AND RESETS
     input  logic                                        cclk_i,
@@ -187,9 +195,14 @@ module fy_lpddrc
     end
 
     fy_port #(
-        .PORT_ID   (p),
-        .READ_ONLY (IsRt),
-        .USE_ARUSER(IsRt)
+        .PORT_ID        (p),
+        .READ_ONLY      (IsRt),
+        .USE_ARUSER     (IsRt),
+        .MAX_READS      (MAX_READS),
+        .ROB_BANK_SLOTS (ROB_BANK_SLOTS),
+        .CMD_FIFO_DEPTH (CMD_FIFO_DEPTH),
+        .DATA_FIFO_DEPTH(DATA_FIFO_DEPTH),
+        .READ_FIFO_DEPTH(READ_FIFO_DEPTH)
     ) u_port (
         .aclk_i        (aclk_i[p]),
         .arst_ni       (arst_n),

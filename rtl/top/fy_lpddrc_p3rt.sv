@@ -2,7 +2,16 @@
 module fy_lpddrc_p3rt
   import fy_pkg::*;
 #(
-    parameter int unsigned APB_ADDR_W = 12
+    parameter int unsigned APB_ADDR_W = 12,
+    // Queue and port sizes, the package values by default
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned DEPTH = QUEUE_DEPTH,
+    parameter int unsigned MAX_READS = fy_pkg::MAX_READS,
+    parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS,
+    parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH,
+    parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH,
+    parameter int unsigned READ_FIFO_DEPTH = fy_port_pkg::READ_FIFO_DEPTH
+    /* verilator lint_on VARHIDDEN */
 ) (
     // CLOCKS AND RESETS
     input logic cclk_i,
@@ -167,10 +176,15 @@ module fy_lpddrc_p3rt
   assign rt_rlast_o        = r[RT_PORT].last;
 
   fy_lpddrc #(
-      .NUM_PORTS (NUM_PORTS),
-      .RT_PORT   (RT_PORT),
-      .DEPTH     (QUEUE_DEPTH),
-      .APB_ADDR_W(APB_ADDR_W)
+      .NUM_PORTS      (NUM_PORTS),
+      .RT_PORT        (RT_PORT),
+      .DEPTH          (DEPTH),
+      .APB_ADDR_W     (APB_ADDR_W),
+      .MAX_READS      (MAX_READS),
+      .ROB_BANK_SLOTS (ROB_BANK_SLOTS),
+      .CMD_FIFO_DEPTH (CMD_FIFO_DEPTH),
+      .DATA_FIFO_DEPTH(DATA_FIFO_DEPTH),
+      .READ_FIFO_DEPTH(READ_FIFO_DEPTH)
   ) u_core (
       .cclk_i        (cclk_i),
       .cresetn_i     (cresetn_i),
