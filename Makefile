@@ -210,32 +210,35 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 .PHONY: synth synth-unit pnr $(addprefix synth-,$(VARIANTS))
 
-# Synthesize $(1) with parameters $(2) from scratch, then time it. Fails on a
-# missing cell count, area or slack, and on negative setup slack at the slow
-# corner for any clock.
+# Synthesize $(1) with parameters $(2) from scratch under the build name $(3),
+# the module name by default, then time it. Fails on a missing cell count,
+# area or slack, and on negative setup slack at the slow corner for any clock.
+syn_name = $(or $(3),$(1))
+
 define syn_run
 	@mkdir -p $(SYN_DIR)
-	@rm -f $(SYN_DIR)/$(1).summary
-	@date +%s > $(SYN_DIR)/$(1).start
-	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" clean_synth
-	$(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" synth
-	FY_SUMMARY=$(abspath $(SYN_DIR)/$(1).summary) $(SYN_FLOW) FY_TOP=$(1) FY_PARAMS="$(2)" \
-	  run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=2_timing
-	@test -s $(SYN_DIR)/$(1).summary || { echo "$(1): no timing summary"; exit 1; }
-	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$(1).start) ))" >> $(SYN_DIR)/$(1).summary
+	@rm -f $(SYN_DIR)/$(syn_name).summary
+	@date +%s > $(SYN_DIR)/$(syn_name).start
+	$(SYN_FLOW) FY_TOP=$(1) FY_NAME=$(syn_name) FY_PARAMS="$(2)" clean_synth
+	$(SYN_FLOW) FY_TOP=$(1) FY_NAME=$(syn_name) FY_PARAMS="$(2)" synth
+	FY_SUMMARY=$(abspath $(SYN_DIR)/$(syn_name).summary) $(SYN_FLOW) FY_TOP=$(1) FY_NAME=$(syn_name) \
+	  FY_PARAMS="$(2)" run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=2_timing
+	@test -s $(SYN_DIR)/$(syn_name).summary || { echo "$(syn_name): no timing summary"; exit 1; }
+	@echo "run time (s): $$(( $$(date +%s) - $$(cat $(SYN_DIR)/$(syn_name).start) ))" \
+	  >> $(SYN_DIR)/$(syn_name).summary
 	@awk '/CPU time: user/ { for (i = 1; i < NF; i++) if ($$i == "user") cpu = $$(i + 1) } \
 	  END { if (cpu == "") { print "synthesis CPU time missing" > "/dev/stderr"; exit 1 } \
 	    printf "synthesis CPU time (s): %d\n", cpu }' \
-	  $(SYN_DIR)/logs/asap7/$(1)/base/1_2_yosys.log >> $(SYN_DIR)/$(1).summary
-	@cat $(SYN_DIR)/$(1).summary
+	  $(SYN_DIR)/logs/asap7/$(syn_name)/base/1_2_yosys.log >> $(SYN_DIR)/$(syn_name).summary
+	@cat $(SYN_DIR)/$(syn_name).summary
 	@awk -F': ' '/^cells:/ { cells = ($$2 ~ /^[0-9]+$$/ && $$2 > 0) } \
 	  /^area/ { area = ($$2 ~ /^[0-9.]+$$/ && $$2 > 0) } \
 	  /^worst setup slack/ { found = 1; \
-	    if ($$2 !~ /^-?[0-9.]+$$/) { print "$(1): " $$1 " missing"; bad = 1 } \
+	    if ($$2 !~ /^-?[0-9.]+$$/) { print "$(syn_name): " $$1 " missing"; bad = 1 } \
 	    else if ($$2 < 0) bad = 1 } \
-	  END { if (!cells) print "$(1): cell count missing"; if (!area) print "$(1): area missing"; \
-	    if (!found) print "$(1): slack missing from summary"; exit (!cells || !area || !found || bad) }' \
-	  $(SYN_DIR)/$(1).summary
+	  END { if (!cells) print "$(syn_name): cell count missing"; if (!area) print "$(syn_name): area missing"; \
+	    if (!found) print "$(syn_name): slack missing from summary"; exit (!cells || !area || !found || bad) }' \
+	  $(SYN_DIR)/$(syn_name).summary
 endef
 
 synth: $(addprefix synth-,$(VARIANTS))

@@ -1,19 +1,26 @@
 # NETLIST SIMULATION
-# The netlists are not rebuilt here, because synthesis takes most of an hour
-# per variant. A missing netlist fails its variant.
+# Each variant is synthesized for this at reduced sizes by synth-gls-<variant>,
+# through the flow of make synth, because Verilator did not finish a build of
+# the full netlist. The netlists are not rebuilt by make gls, and a missing
+# netlist fails its variant.
 GLS_DIR := $(BUILD)/gls
 GLS_RESULTS := $(GLS_DIR)/results.txt
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_MACROS := dv/gls/fakeregfile_32x46.v dv/gls/fakeregfile_64x64.v dv/gls/fakeregfile_128x64.v
-GLS_NETLIST_p4 ?= $(SYN_DIR)/results/asap7/fy_lpddrc_p4/base/1_2_yosys.v
-GLS_NETLIST_p3rt ?= $(SYN_DIR)/results/asap7/fy_lpddrc_p3rt/base/1_2_yosys.v
+
+# Queue depth and port sizes of the netlists, as top-level parameters. The
+# 256-bit datapath, the ports, channels and clocks are those of the product.
+GLS_SIZES ?= DEPTH=16 MAX_READS=16 ROB_BANK_SLOTS=16 CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=2 \
+	READ_FIFO_DEPTH=4
+GLS_NETLIST_p4 ?= $(SYN_DIR)/results/asap7/fy_lpddrc_p4_gls/base/1_2_yosys.v
+GLS_NETLIST_p3rt ?= $(SYN_DIR)/results/asap7/fy_lpddrc_p3rt_gls/base/1_2_yosys.v
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 # Top-level tests as name:seed, run on each variant
 GLS_TESTS ?= smoke:1 random:1
-GLS_JOBS ?= 4
+GLS_JOBS ?= $(JOBS)
 GLS_TIMEOUT ?= 7200
 
 # Reset bench window in cclk cycles
@@ -25,9 +32,35 @@ GLS_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ps/100fs \
 	--build-jobs $(GLS_JOBS) +incdir+dv/tb +incdir+rtl/common --top-module tb_top -DFY_GLS
 
 GLS_STEPS = $(foreach t,$(GLS_TESTS),gls-$(1)-$(subst :,-,$(t))) gls-x-$(1)
+GLS_RTL_STEPS = $(foreach t,$(GLS_TESTS),gls-rtl-$(1)-$(subst :,-,$(t)))
 
 .PHONY: gls $(addprefix gls-,$(VARIANTS)) $(addprefix gls-build-,$(VARIANTS)) \
-	$(addprefix gls-x-,$(VARIANTS)) $(foreach v,$(VARIANTS),$(call GLS_STEPS,$(v)))
+	$(addprefix gls-x-,$(VARIANTS)) $(foreach v,$(VARIANTS),$(call GLS_STEPS,$(v))) \
+	$(addprefix synth-gls-,$(VARIANTS)) gls-rtl $(addprefix gls-rtl-build-,$(VARIANTS)) \
+	$(foreach v,$(VARIANTS),$(call GLS_RTL_STEPS,$(v)))
+
+# SYNTHESIS AT REDUCED SIZES
+# Same flow and checks as make synth, under a build name of its own, so the
+# full-size results stay.
+$(addprefix synth-gls-,$(VARIANTS)): synth-gls-%:
+	$(call syn_run,fy_lpddrc_$*,$(GLS_SIZES),fy_lpddrc_$*_gls)
+
+# RTL AT REDUCED SIZES
+# The top-level bench on the RTL at GLS_SIZES, which must pass the tests of
+# make gls before a netlist at these sizes means anything.
+gls-rtl: $(foreach v,$(VARIANTS),$(call GLS_RTL_STEPS,$(v)))
+
+define gls_rtl_build_rule
+$(GLS_DIR)/rtl_$(1)/Vtb_top: $(TB_DEPS)
+	@mkdir -p $(GLS_DIR)/rtl_$(1)
+	$(TB_BUILD_LIMIT) $(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(filter p3rt,$(1)),-DFY_P3RT) -DFY_TB_SIZES \
+	  $(addprefix -G,$(GLS_SIZES)) -Mdir $(GLS_DIR)/rtl_$(1) -f rtl/fy_lpddrc_$(1).f $(TB_SOURCES) \
+	  > $(GLS_DIR)/rtl_$(1)/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/rtl_$(1)/build.log; exit 1; }
+	@echo "$(GLS_SIZES)" > $(GLS_DIR)/rtl_$(1)/sizes.txt
+
+gls-rtl-build-$(1): $(GLS_DIR)/rtl_$(1)/Vtb_top
+endef
+$(foreach v,$(VARIANTS),$(eval $(call gls_rtl_build_rule,$(v))))
 
 # Every step of both variants runs, and the target fails at the end if any
 # step failed.
@@ -66,7 +99,7 @@ $(GLS_DIR)/$(1)/Vtb_top: $(GLS_NETLIST_$(1)) $(GLS_MACROS) $(TB_SOURCES) $(wildc
 	@cat $(GLS_DIR)/$(1)/build.stats
 
 $(GLS_NETLIST_$(1)):
-	@echo "missing netlist $$@, run make synth-$(1) first"
+	@echo "missing netlist $$@, run make synth-gls-$(1) first"
 	@exit 1
 endef
 $(foreach v,$(VARIANTS),$(eval $(call gls_build_rule,$(v))))
@@ -75,24 +108,28 @@ $(addprefix gls-build-,$(VARIANTS)): gls-build-%: $(GLS_DIR)/%/Vtb_top
 
 # TOP-LEVEL TESTS
 # A run passes only when it exits clean and prints its PASS line, as in
-# make top-tests.
+# make top-tests. $(1) is the target prefix, $(2) the bench folder, $(3) the
+# label of the result and $(4) the test as name:seed.
 define gls_test_rule
-gls-$(1)-$(subst :,-,$(2)): $(GLS_DIR)/$(1)/Vtb_top
+$(1)-$(subst :,-,$(4)): $(GLS_DIR)/$(2)/Vtb_top
 	@mkdir -p $(GLS_DIR)/logs
-	@log=$(GLS_DIR)/logs/$(1)_$(subst :,_,$(2)).log; start=$$$$(date +%s); \
-	timeout $(GLS_TIMEOUT) $(GLS_DIR)/$(1)/Vtb_top +test=$(word 1,$(subst :, ,$(2))) \
-	  +seed=$(word 2,$(subst :, ,$(2))) > $$$$log 2>&1; code=$$$$?; \
+	@log=$(GLS_DIR)/logs/$(2)_$(subst :,_,$(4)).log; start=$$$$(date +%s); \
+	timeout $(GLS_TIMEOUT) $(GLS_DIR)/$(2)/Vtb_top +test=$(word 1,$(subst :, ,$(4))) \
+	  +seed=$(word 2,$(subst :, ,$(4))) > $$$$log 2>&1; code=$$$$?; \
 	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	echo "run time $$$$(( $$$$(date +%s) - start )) s"; \
 	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS'; then \
-	  echo "$$$$line ($(1) netlist)"; \
+	  echo "$$$$line ($(3))"; \
 	else \
-	  if [ -n "$$$$line" ]; then echo "$$$$line ($(1) netlist)"; \
-	  else echo "FAIL top-$(2) ($(1) netlist): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion' $$$$log)"; fi; \
+	  if [ -n "$$$$line" ]; then echo "$$$$line ($(3))"; \
+	  else echo "FAIL top-$(4) ($(3)): exit $$$$code, $$$$(grep -m1 -E '%Error|FY_ERROR|Assertion' $$$$log)"; fi; \
 	  exit 1; \
 	fi
 endef
-$(foreach v,$(VARIANTS),$(foreach t,$(GLS_TESTS),$(eval $(call gls_test_rule,$(v),$(t)))))
+$(foreach v,$(VARIANTS),$(foreach t,$(GLS_TESTS),\
+	$(eval $(call gls_test_rule,gls-$(v),$(v),$(v) netlist,$(t)))))
+$(foreach v,$(VARIANTS),$(foreach t,$(GLS_TESTS),\
+	$(eval $(call gls_test_rule,gls-rtl-$(v),rtl_$(v),$(v) RTL at GLS_SIZES,$(t)))))
 
 # ICARUS RESET BENCH
 # The run with +no_reset keeps the resets released, so it must fail with
