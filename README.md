@@ -104,7 +104,7 @@ run has a wall-time limit (`UNIT_BUILD_TIMEOUT`, `UNIT_TIMEOUT`,
 | `make model` | Murphi ordering models (outside CI) |
 | `make synth-unit UNIT=fy_qos` | one unit through ASAP7 synthesis and timing at 320 MHz |
 | `make synth` | `synth-p4` and `synth-p3rt`, each variant whole through ASAP7 synthesis and timing per clock (outside CI) |
-| `make gls` | the synthesized netlist of each variant: reset from X in Icarus, and `smoke` and `random` in Verilator (outside CI) |
+| `make gls` | the netlist of each variant synthesized at the reduced sizes of `GLS_SIZES` (`make synth-gls-p4`, `synth-gls-p3rt`): reset from X in Icarus, and `smoke` and `random` in Verilator (outside CI) |
 | `make pnr` | layout of every unit one by one from the same config and SDC, `make pnr-fy_sched` for one (outside CI) |
 
 The C register header is `sw/fy_lpddrc_regs.h`.
@@ -133,7 +133,7 @@ stated.
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel), measured before the drain and settle changes | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.5% of lines and 98.1% of branches in total, lowest unit refresh at 96.5% of lines and qos at 94.1% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
-| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release | every control output known | P4 and P3RT: no X or Z in 1,823 samples | `make gls` |
+| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each; the full-size netlists gave the same before this release's unit changes | `make gls-x-p4`, `make gls-x-p3rt` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
@@ -171,7 +171,7 @@ with the 256-bit datapath and every clock kept.
 | fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
 | fy_qos | 12,154 | `NUM_PORTS=4` | +347.5 / +843.7 | +45.1 / +37.2 | 0 | 144 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,455 | full | not run on this RTL | | | | not run | `make pnr-fy_fsw` |
-| fy_rdret | 4,354 | full | not run on this RTL | | | | not run | `make pnr-fy_rdret` |
+| fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
 | fy_sched | 64,948 at 48 entries | `DEPTH=16` | not run | | | | not run | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
@@ -222,12 +222,16 @@ yet built, with its reason.
   laid out on it. The reference is one register clock pin, so the skew
   within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows as a
   change in the port budget of the other registers.
-- `make gls`: the reset check from X passes on both netlists, but no
-  Verilator build of either netlist has finished, so `smoke` and `random`
-  have not run on a netlist. The P3RT build was stopped three times by the
-  machine's memory limit while layouts ran beside it, before the C++
-  compile. No netlist synthesized at reduced sizes was tried, because the
-  variant tops take their queue depth and port counts from the package.
+- `make gls`: `smoke` and `random` have not run on a netlist. The reduced
+  netlists synthesize and pass the reset check from X, and the same tests
+  pass on the RTL at those sizes (`make gls-rtl`). The Verilator build of the
+  P4 netlist with the PDK's cell models was stopped by the machine's memory
+  limit after 65 minutes in Verilator's front end (peak 9.8 GB), which
+  inlines each cell instance at a cost that grows with the square of the
+  instances of its cell type. At the reduced sizes the scoreboard still
+  takes the package's limit of 64 reads per port, and the reset WR_HIGH of
+  32 is never reached in a 16-entry queue, so the write drain is not
+  exercised there.
 - The settle allowance after the clock change (3 cycles) has no margin: a
   probe with every allowance at zero filled the after window exactly in one
   case. `a_after_within_budget` checks it in every test.
