@@ -257,3 +257,8 @@ yet built, with its reason.
 - The scheduler registers the refresh requests, so an urgent refresh has
   tREFIpb minus one cycle to be served, and no refresh is served in the
   first cycle of a refresh hold.
+- The reference model's whole-request check of a read stops at 64
+  candidate writes per block and then fails the test as undecided. At ten
+  times the normal length `top-overlap` (seed 42, 3,000 transactions) met
+  67, because writes fully covered by later ones are kept until the oldest
+  outstanding read of any port ends. No listed test reaches the limit.
