@@ -130,7 +130,7 @@ stated.
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
 | Switch requested with 7.55 refreshes owed, eight owed before SRE, and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 14 (hold and drain), at most 8.19 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
-| Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel), measured before the drain and settle changes | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
+| Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.5% of lines and 98.1% of branches in total, lowest unit refresh at 96.5% of lines and qos at 94.1% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each; the full-size netlists gave the same before this release's unit changes | `make gls-x-p4`, `make gls-x-p3rt` |
@@ -249,8 +249,7 @@ yet built, with its reason.
   aggressors of weight 8 got a quarter of its share in a unit probe.
 - Power-down closes banks left open with one PREAB at half of `PD_IDLE`, so
   a short gap in traffic longer than that loses the open rows of the
-  channel. The power-down figures above were not measured again after the
-  drain and settle changes.
+  channel.
 - A bank whose only urgent hit was picked in the last cycle offers no second
   hit in the next one, so it takes a column command on consecutive cycles
   only from non-urgent hits.
