@@ -1,6 +1,7 @@
 // Behavioural clock generator for the controller clock.
 module fy_tb_clkgen (
-    fy_clk_if clk_if
+    fy_clk_if    clk_if,
+    fy_tb_rst_if rst_if
 );
   timeunit 1ps; timeprecision 100fs;
 
@@ -96,8 +97,11 @@ module fy_tb_clkgen (
   end
 
   // FOUR-PHASE HANDSHAKE
+  // The request is not answered before the controller reset has been
+  // applied, because until then clk_req_o comes from random flop contents.
   initial begin : handshake
     clk_if.ack = 1'b0;
+    wait (rst_if.applied);
     forever begin
       @(posedge clk_if.req);
 
@@ -138,7 +142,7 @@ module fy_tb_clkgen (
 
   // PROTOCOL CHECKS
   always @(posedge clk_if.req) begin
-    if (clk_if.ack === 1'b1) begin
+    if (rst_if.applied && clk_if.ack === 1'b1) begin
       protocol_errors++;
       $error("%m: clk_req rose while clk_ack was high");
     end

@@ -53,7 +53,10 @@ module tb_top;
   fy_axi_if axi_if2 (.aclk(aclk[2]));
   fy_axi_if axi_if3 (.aclk(aclk[3]));
 
-  fy_tb_clkgen u_clkgen (.clk_if(clk_if));
+  fy_tb_clkgen u_clkgen (
+      .clk_if(clk_if),
+      .rst_if(rst_if)
+  );
 
   // DUT SIGNALS
   phy_cmd_t [NUM_CHANNELS-1:0][1:0] phy_cmd;
@@ -341,12 +344,27 @@ module tb_top;
     void'($urandom(seed));
     $timeformat(-9, 3, " ns", 0);
 
+    // RESETS FROM TIME 0
+    // Every reset is driven high and then low within the first time step.
+    // A reset whose random initial value is already low has no falling edge,
+    // and the asynchronous flops would keep random contents until their
+    // first clock edge.
+    rst_if.cresetn  = 1'b1;
+    apb_if.presetn  = 1'b1;
+    axi_if0.aresetn = 1'b1;
+    axi_if1.aresetn = 1'b1;
+    axi_if2.aresetn = 1'b1;
+    axi_if3.aresetn = 1'b1;
+    // verilator lint_off ZERODLY
+    #0;
+    // verilator lint_on ZERODLY
     rst_if.cresetn = 1'b0;
     apb_if.presetn = 1'b0;
     axi_if0.aresetn = 1'b0;
     axi_if1.aresetn = 1'b0;
     axi_if2.aresetn = 1'b0;
     axi_if3.aresetn = 1'b0;
+    rst_if.applied = 1'b1;
 
     env = new({"top-", test_name}, seed, NumPorts);
 `ifdef FY_P3RT

@@ -6,8 +6,8 @@ VERILATOR ?= verilator
 UNIT_DEV_DIR := $(BUILD)/dev
 UNIT_DEV_BIN := $(UNIT_DEV_DIR)/obj/Vfy_dev_unit_tb
 UNIT_DEV_SOURCES := rtl/common/fy_pkg.sv dv/tb/fy_dev_pkg.sv dv/tb/fy_clk_if.sv \
-	dv/tb/fy_phy_if.sv dv/tb/fy_tb_clkgen.sv dv/unit/dev/fy_dev_unit_pkg.sv \
-	dv/unit/dev/fy_dev_unit_tb.sv
+	dv/tb/fy_phy_if.sv dv/tb/fy_tb_rst_if.sv dv/tb/fy_tb_clkgen.sv \
+	dv/unit/dev/fy_dev_unit_pkg.sv dv/unit/dev/fy_dev_unit_tb.sv
 UNIT_DEV_DEPS := $(UNIT_DEV_SOURCES) dv/tb/fy_dev_cfg.svh dv/tb/fy_device.svh \
 	dv/tb/fy_phy_model.svh $(wildcard dv/unit/dev/*.svh)
 

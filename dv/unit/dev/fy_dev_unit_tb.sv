@@ -9,9 +9,20 @@ module fy_dev_unit_tb;
   localparam realtime FastHalfPeriod = 1562.5ps;
 
   // CHANNEL ON THE CLOCK GENERATOR
+  // The bench drives the request itself from time 0, so the generator
+  // answers at once.
   fy_clk_if clk_if ();
+  fy_tb_rst_if rst_if ();
   fy_phy_if phy_if (.clk(clk_if.cclk));
-  fy_tb_clkgen u_clkgen (.clk_if(clk_if));
+  fy_tb_clkgen u_clkgen (
+      .clk_if(clk_if),
+      .rst_if(rst_if)
+  );
+
+  initial begin
+    rst_if.cresetn = 1'b1;
+    rst_if.applied = 1'b1;
+  end
 
   // CHANNEL ON A CLOCK FASTER THAN ITS SET POINT
   // The clock runs at the SP0 period while the set point reads SP2.
