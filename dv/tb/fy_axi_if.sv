@@ -81,8 +81,11 @@ interface fy_axi_if
     r_last_q    <= rlast;
     edge_time_q <= $time;
     cycles      <= cycles + 1;
-    if (aresetn === 1'b0 && (awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0 ||
-                             bvalid !== 1'b0 || rvalid !== 1'b0)) begin
+    // The first edge of the run is skipped, because it is where the port flops
+    // take a reset that started low and so had no falling edge.
+    if (cycles != 0 && aresetn === 1'b0 && (awready !== 1'b0 || wready !== 1'b0 ||
+                                            arready !== 1'b0 || bvalid !== 1'b0 ||
+                                            rvalid !== 1'b0)) begin
       ready_in_reset <= ready_in_reset + 1;
     end
   end

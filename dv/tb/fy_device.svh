@@ -164,6 +164,12 @@ class fy_device;
     fork
       watch_clock();
     join_none
+
+    // The first edge is where the controller flops take their reset, because
+    // an asynchronous reset that starts low in simulation has no falling edge
+    // to clear them earlier. The bench holds the reset across it, so commands
+    // and requests are taken from the next edge on.
+    @(posedge vif.clk);
     forever begin
       @(posedge vif.clk);
       step();
