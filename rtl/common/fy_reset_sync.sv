@@ -15,7 +15,8 @@ module fy_reset_sync #(
   end
 
   // RELEASE CHAIN
-  // The last stage is a register of its own, so that only it drives resets.
+  // The last stage is a register of its own, so that no earlier stage drives
+  // resets.
   logic [STAGES-2:0] chain_q;
   logic [STAGES-2:0] chain_d;
   logic              out_q;
@@ -37,7 +38,11 @@ module fy_reset_sync #(
     end
   end
 
-  assign rst_no = out_q;
+  // The output is also gated by the input, so it reads asserted whenever the
+  // input is. A simulation that starts the stages from random values and the
+  // input already low gives the clear no falling edge, and the last stage
+  // would otherwise read released until its first clock edge.
+  assign rst_no = out_q && rst_ni;
 
   // ASSERTIONS
   `FY_ASSERT_KNOWN(a_out_known, rst_no, clk_i, rst_ni)
