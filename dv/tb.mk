@@ -46,9 +46,10 @@ $(TB_BIN_P3RT): $(TB_DEPS)
 	$(TB_BUILD_LIMIT) $(VERILATOR) $(TB_VERILATOR_FLAGS) -DFY_P3RT -Mdir $(TB_DIR)/p3rt -f rtl/fy_lpddrc_p3rt.f \
 	  $(TB_SOURCES) > $(TB_DIR)/p3rt/build.log 2>&1 || { tail -n 40 $(TB_DIR)/p3rt/build.log; exit 1; }
 
-# One run per seed. A run passes only when it exits clean and prints its PASS
-# line, so a crash, an assertion stop, a wall-time cut or a missing line is a
-# failure. TOP_SEEDS replaces the listed seeds of the test, to try new ones
+# One run per seed, from random initial values drawn with the same seed. A
+# run passes only when it exits clean and prints its PASS line, so a crash,
+# an assertion stop, a wall-time cut or a missing line is a failure.
+# TOP_SEEDS replaces the listed seeds of the test, to try new ones
 # (make top-random TOP_SEEDS="11 12").
 TOP_SEEDS ?=
 
@@ -57,7 +58,8 @@ $(call TB_TARGET,$(1),$(2)): $(if $(filter p3rt,$(2)),$(TB_BIN_P3RT),$(TB_BIN_P4
 	@mkdir -p $(TB_DIR)/logs
 	@status=0; for seed in $(or $(TOP_SEEDS),$(call TB_SEEDS,$(1),$(2))); do \
 	  log=$(TB_DIR)/logs/$(2)_$(1)_$$$$seed.log; \
-	  $(TB_RUN_LIMIT) $(if $(filter p3rt,$(2)),$(TB_BIN_P3RT),$(TB_BIN_P4)) +test=$(1) +seed=$$$$seed > $$$$log 2>&1; code=$$$$?; \
+	  $(TB_RUN_LIMIT) $(if $(filter p3rt,$(2)),$(TB_BIN_P3RT),$(TB_BIN_P4)) +test=$(1) +seed=$$$$seed \
+	    +verilator+seed+$$$$seed +verilator+rand+reset+2 > $$$$log 2>&1; code=$$$$?; \
 	  line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	  if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS'; then \
 	    echo "$$$$line ($(2))"; \
