@@ -9,6 +9,14 @@ GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_MACROS := dv/gls/fakeregfile_32x46.v dv/gls/fakeregfile_64x64.v dv/gls/fakeregfile_128x64.v
 
+# Verilator inlines the PDK's cell models at a cost that grows with the
+# square of the instances of each cell, and did not finish in an hour, so
+# its build takes the netlist with every cell replaced by the function of
+# its Liberty entry, written out by Yosys. Icarus keeps the PDK's models,
+# which carry X.
+GLS_LIBS = $(sort $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_TT_nldm_*.lib.gz)) \
+	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
 # Queue depth and port sizes of the netlists, as top-level parameters. The
 # 256-bit datapath, the ports, channels and clocks are those of the product.
 GLS_SIZES ?= DEPTH=16 MAX_READS=16 ROB_BANK_SLOTS=16 CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=2 \
@@ -27,9 +35,12 @@ GLS_TIMEOUT ?= 7200
 GLS_SETTLE_CYCLES ?= 16
 GLS_CHECK_CYCLES ?= 100
 
+# The generated C++ is compiled without optimization, which takes minutes
+# where -Os takes hours.
 GLS_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ps/100fs \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-SPECIFYIGN -Wno-lint -Wno-style -fno-dfg \
-	--build-jobs $(GLS_JOBS) +incdir+dv/tb +incdir+rtl/common --top-module tb_top -DFY_GLS
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
+	--build-jobs $(GLS_JOBS) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+	+incdir+dv/tb +incdir+rtl/common --top-module tb_top -DFY_GLS
 
 GLS_STEPS = $(foreach t,$(GLS_TESTS),gls-$(1)-$(subst :,-,$(t))) gls-x-$(1)
 GLS_RTL_STEPS = $(foreach t,$(GLS_TESTS),gls-rtl-$(1)-$(subst :,-,$(t)))
@@ -88,11 +99,17 @@ $(addprefix gls-,$(VARIANTS)): gls-%:
 # build.stats. The C++ compile runs GLS_JOBS processes, so the machine's peak
 # is higher.
 define gls_build_rule
-$(GLS_DIR)/$(1)/Vtb_top: $(GLS_NETLIST_$(1)) $(GLS_MACROS) $(TB_SOURCES) $(wildcard dv/tb/*.svh)
+$(GLS_DIR)/$(1)/netlist.v: $(GLS_NETLIST_$(1)) $(GLS_MACROS)
+	@mkdir -p $(GLS_DIR)/$(1)
+	$(YOSYS) -q -l $(GLS_DIR)/$(1)/cells.log -p '$(foreach lib,$(GLS_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_verilog -lib $(GLS_MACROS); read_verilog $(GLS_NETLIST_$(1)); \
+	  hierarchy -check -top fy_lpddrc_$(1); flatten; opt_clean -purge; write_verilog -noattr $$@'
+
+$(GLS_DIR)/$(1)/Vtb_top: $(GLS_DIR)/$(1)/netlist.v $(GLS_MACROS) $(TB_SOURCES) $(wildcard dv/tb/*.svh)
 	@mkdir -p $(GLS_DIR)/$(1)
 	/usr/bin/time -f '%e s, %M KB' -o $(GLS_DIR)/$(1)/build.time \
 	  $(VERILATOR) $(GLS_VERILATOR_FLAGS) $(if $(filter p3rt,$(1)),-DFY_P3RT) -Mdir $(GLS_DIR)/$(1) \
-	  rtl/common/fy_pkg.sv $(GLS_NETLIST_$(1)) $(GLS_CELLS) $(GLS_MACROS) $(TB_SOURCES) \
+	  rtl/common/fy_pkg.sv $(GLS_DIR)/$(1)/netlist.v $(GLS_MACROS) $(TB_SOURCES) \
 	  > $(GLS_DIR)/$(1)/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/$(1)/build.log; exit 1; }
 	@awk '{ printf "time %s s, peak process %.1f GB\n", $$$$1, $$$$3 / 1048576 }' \
 	  $(GLS_DIR)/$(1)/build.time > $(GLS_DIR)/$(1)/build.stats
