@@ -177,13 +177,14 @@ with the 256-bit datapath and every clock kept.
 | fy_fsw | 5,455 | full | not run on this RTL | | | | not run | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
-| fy_sched | 64,948 at 48 entries | `DEPTH=16` | not run | | | | not run | `make pnr-fy_sched` |
+| fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
 
 The fy_refresh, fy_mapq and fy_qos rows were laid out on the RTL before the
-drain, budget, sequencer and port changes of this release; fy_refresh is
-unchanged by them. The detailed route of fy_qos was stopped once by the
+drain, budget, sequencer, port and admission changes of this release;
+fy_refresh is unchanged by them. The fy_rdret and fy_sched rows are on the RTL
+of this release. fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route of fy_qos was stopped once by the
 machine's memory limit while other builds ran, and restarted from its global
 route; its run time adds both parts. The real-time port row is fy_port as P3RT instantiates it
 (`PORT_ID=2`, `READ_ONLY=1`, `USE_ARUSER=1`) at the sizes of
@@ -220,12 +221,14 @@ yet built, with its reason.
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
   `make unit-sched` does.
-- `make pnr`: fy_refresh, fy_mapq and fy_qos pass under the SDC with the
-  reference pin, on the RTL before this release's unit changes. fy_regs,
-  fy_sched, fy_fsw, fy_rdret, fy_port and the real-time port have not been
-  laid out on it. The reference is one register clock pin, so the skew
-  within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows as a
-  change in the port budget of the other registers.
+- `make pnr`: fy_refresh, fy_rdret and fy_sched pass on the RTL of this
+  release, and fy_mapq and fy_qos passed on the RTL before its admission
+  change. fy_regs, fy_fsw, fy_port and the real-time port have not been laid
+  out on it. The detailed route of fy_port was stopped by the machine's
+  memory limit after 41 minutes while another layout and a netlist build ran
+  beside it (peak 11.6 GB). The reference is one register clock pin, so the
+  skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
+  as a change in the port budget of the other registers.
 - `make gls`: `smoke` and `random` have not run on a netlist. The reduced
   netlists synthesize and pass the reset check from X, and the same tests
   pass on the RTL at those sizes (`make gls-rtl`). The Verilator build of the
