@@ -405,8 +405,8 @@ Results
 
 The figures below were measured by ``make coverage-report`` in a clean-clone
 run of ``.ci/run``, on the data of one pass of every test with
-``COVERAGE=1`` (83 passed, 0 failed, the two tests of the known-issues list
-not counted).
+``COVERAGE=1`` (88 passed, 0 failed, the test of the known-issues list not
+counted).
 
 .. list-table::
    :header-rows: 1
@@ -422,23 +422,23 @@ not counted).
      - 158 / 159
      - 99.4
    * - qos
-     - 152 / 153
-     - 99.3
-     - 32 / 34
-     - 94.1
-   * - mapq
-     - 178 / 178
+     - 155 / 155
      - 100.0
-     - 43 / 44
-     - 97.7
+     - 33 / 34
+     - 97.1
+   * - mapq
+     - 185 / 185
+     - 100.0
+     - 45 / 46
+     - 97.8
    * - sched
      - 672 / 672
      - 100.0
      - 172 / 173
      - 99.4
    * - refresh
-     - 55 / 57
-     - 96.5
+     - 57 / 57
+     - 100.0
      - 20 / 20
      - 100.0
    * - rdret
@@ -452,12 +452,12 @@ not counted).
      - 205 / 214
      - 95.8
    * - regs
-     - 382 / 384
+     - 398 / 400
      - 99.5
-     - 148 / 150
+     - 152 / 154
      - 98.7
    * - common
-     - 110 / 110
+     - 111 / 111
      - 100.0
      - 34 / 34
      - 100.0
@@ -467,10 +467,10 @@ not counted).
      - 2 / 2
      - 100.0
    * - total
-     - 2,536 / 2,548
-     - 99.5
-     - 844 / 860
-     - 98.1
+     - 2,565 / 2,574
+     - 99.7
+     - 851 / 866
+     - 98.3
 
 Every cover point of the test plan was hit, and every unit and the total
 meet the target.

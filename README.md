@@ -82,8 +82,9 @@ CI (`.ci/run`) runs `make test COVERAGE=1`, `make coverage-report` and
 the benches compile through it (cache under `build/ccache`), so the mutant
 copies rebuild only what their change reaches. Plain `make lint test elab`
 runs the same tests without coverage points. A clean-clone run of `.ci/run`
-before the compiler cache took 62 minutes (3,735 s) on an 8-core machine
-that was also running a layout and a netlist build.
+took 51 minutes (3,031 s) on an 8-core machine that was also running a
+layout and a netlist build. The tests with coverage took about 25 minutes of
+that and the mutants about 25.
 
 `make test` runs every unit and top-level test, four at a time, and ends with
 a line `N passed, N failed`. A test in the known-issues list below still runs
@@ -136,7 +137,7 @@ stated.
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
-| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.5% of lines and 98.1% of branches in total, lowest unit refresh at 96.5% of lines and qos at 94.1% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 98.3% of branches in total, lowest unit fsw at 98.7% of lines and 95.8% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each; the full-size netlists gave the same before this release's unit changes | `make gls-x-p4`, `make gls-x-p3rt` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
