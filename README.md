@@ -138,7 +138,8 @@ stated.
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 98.3% of branches in total, lowest unit fsw at 98.7% of lines and 95.8% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
-| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each; the full-size netlists gave the same before this release's unit changes | `make gls-x-p4`, `make gls-x-p3rt` |
+| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
+| The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 32,776 R beats and 2,645 B checked in random (453 s); P3RT: pass, 30,071 R beats and 1,432 B (311 s) | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
@@ -230,16 +231,16 @@ yet built, with its reason.
   beside it (peak 11.6 GB). The reference is one register clock pin, so the
   skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
   as a change in the port budget of the other registers.
-- `make gls`: `smoke` and `random` have not run on a netlist. The reduced
-  netlists synthesize and pass the reset check from X, and the same tests
-  pass on the RTL at those sizes (`make gls-rtl`). The Verilator build of the
-  P4 netlist with the PDK's cell models was stopped by the machine's memory
-  limit after 65 minutes in Verilator's front end (peak 9.8 GB), which
-  inlines each cell instance at a cost that grows with the square of the
-  instances of its cell type. At the reduced sizes the scoreboard still
-  takes the package's limit of 64 reads per port, and the reset WR_HIGH of
-  32 is never reached in a 16-entry queue, so the write drain is not
-  exercised there.
+- `make gls`: every step passes on both variants, but on netlists
+  synthesized (`make synth-gls-p4`, `synth-gls-p3rt`) from the RTL before
+  this release's admission rule, self-refresh entry rule, CMD refusal fix
+  and reset synchronizer gate. The netlists have not been synthesized again
+  on the release RTL. The Verilator bench takes each cell as its Liberty
+  function, because with the PDK's cell models Verilator's front end ran
+  out of memory after 65 minutes (peak 9.8 GB); it now builds in 12 to 23
+  minutes at 3.2 to 3.9 GB. At these sizes the scoreboard still takes the
+  package's limit of 64 reads per port, and the reset WR_HIGH of 32 is never
+  reached in a 16-entry queue, so the write drain is not exercised there.
 - The settle allowance after the clock change (3 cycles) has no margin: a
   probe with every allowance at zero filled the after window exactly in one
   case. `a_after_within_budget` checks it in every test.
