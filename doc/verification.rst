@@ -792,11 +792,20 @@ sby reports UNKNOWN.
 Netlist simulation
 ==================
 
-``make gls`` runs the netlist that ``make synth-p4`` and ``make synth-p3rt``
-leave in ``build/syn/results/asap7/<design>/base/1_2_yosys.v``. It does not
-synthesize, so a missing netlist fails the variant. The netlist is read with
+``make gls`` runs the netlist that ``make synth-gls-p4`` and
+``make synth-gls-p3rt`` leave in
+``build/syn/results/asap7/<design>_gls/base/1_2_yosys.v``. These synthesize
+each variant through the flow of ``make synth`` at the sizes of
+``GLS_SIZES`` (``DEPTH=16``, ``MAX_READS=16``, ``ROB_BANK_SLOTS=16`` and FIFO
+depths of 4, 2 and 4), given as parameters of the variant top. The datapath,
+ports, channels and clocks are those of the product. ``make gls`` does not
+synthesize, so a missing netlist fails the variant, and ``make gls-rtl`` runs
+the same tests on the RTL at those sizes. For Icarus the netlist is read with
 the RVT stdcell models and ``empty.v`` of the ASAP7 platform, where the flow
-keeps them. The register file macros are replaced by our own models in
+keeps them. For Verilator, Yosys first replaces every cell by the function of
+its entry in the TT Liberty files (``build/gls/<variant>/netlist.v``), because
+Verilator's inlining of the PDK's cell models costs time in the square of
+the instances of each cell. The register file macros are replaced by our own models in
 ``dv/gls`` (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
 ``fakeregfile_128x64``), which have the pins of the macros' Liberty and LEF
 views. A macro model writes the bits set in ``wmask_in`` on ``wclk`` and
@@ -850,20 +859,21 @@ state of the netlist.
 Memory and run time
 -------------------
 
-A netlist of 520,000 to 640,000 cells is large for both simulators. The
-Verilator build leaves out the data-flow graph optimizations
-(``-fno-dfg``) to save memory, although the saving has not been measured. It
-runs ``GLS_JOBS`` compile jobs, and ``build/gls/<variant>/build.stats`` gives
-its wall time and the peak resident size of its largest process. The C++
-compile runs several processes at once, so the machine's peak is higher.
+The Verilator build leaves out the data-flow graph optimizations
+(``-fno-dfg``) and compiles the generated C++ without optimization, which
+takes minutes where ``-Os`` took hours. It runs ``GLS_JOBS`` compile jobs, and
+``build/gls/<variant>/build.stats`` gives its wall time and the peak resident
+size of its largest process.
 
 Results
 -------
 
-The figures come from ``make synth-p4`` and ``make synth-p3rt`` run side by
-side with ``SYN_CORES=2``, and from the ``make gls`` steps named below, on an
-8-core machine shared with two layouts and other builds. Its free memory
-ranged from under 1 GB to 16 GB during the runs.
+The figures come from ``make synth-gls-p4`` and ``make synth-gls-p3rt`` and
+the ``make gls`` steps named below, on an 8-core machine shared with layouts,
+CI and other builds. The netlists were synthesized from the RTL before the
+admission rule, the self-refresh entry rule, the CMD refusal fix and the
+reset synchronizer gate of this release, and have not been synthesized
+again since.
 
 .. list-table::
    :header-rows: 1
@@ -871,29 +881,33 @@ ranged from under 1 GB to 16 GB during the runs.
    * - Step
      - P4
      - P3RT
-   * - Synthesis wall time, cells, macros
-     - 3,136 s, 644,638, 46
-     - 2,604 s, 525,408, 37
-   * - Verilator build (``make gls-build-<variant>``)
-     - not started
-     - stopped for lack of memory three times, at 5.9 GB (by hand, to keep
-       memory for the layouts), then by the kernel at 5.9 GB and, with
-       ``-fno-dfg``, at 3.5 GB
-   * - ``smoke`` and ``random`` seed 1 in Verilator
-     - not run
-     - not run
-   * - Icarus compile (``make gls-x-<variant>``), wall time and peak
-     - 74 s, 7.8 GB
-     - 98 s, 6.5 GB
+   * - Synthesis wall time, cells, macros, worst setup slack
+     - 1,459 s, 305,558, 66, +148.6 ps
+     - 1,043 s, 249,172, 53, +133.1 ps
+   * - Verilator build (``make gls-build-<variant>``), wall time and peak
+     - 696 s, 3.9 GB
+     - 1,403 s, 3.2 GB
+   * - ``smoke`` seed 1 in Verilator
+     - passed, 80 R beats and 12 B checked, 6 s
+     - passed, 60 R beats and 9 B checked, 6 s
+   * - ``random`` seed 1 in Verilator
+     - passed, 32,776 R beats and 2,645 B checked, 453 s
+     - passed, 30,071 R beats and 1,432 B checked, 311 s
    * - Reset run with ``+no_reset``
-     - failed as required, 1,885 unknown values in 145 samples
-     - failed as required, 2,175 unknown values in 145 samples
+     - failed as required
+     - failed as required
    * - Reset run (``make gls-x-<variant>``), 100 cycles
-     - passed, no unknown value in 1,823 samples, 270 s
-     - passed, no unknown value in 1,823 samples, 230 s
+     - passed, no unknown value in 1,823 samples
+     - passed, no unknown value in 1,823 samples
    * - Initialization seen in the reset run
      - one PHY request, one clock generator request, 12 row slot commands
      - one PHY request, one clock generator request, 12 row slot commands
+
+With the PDK's cell models the Verilator build of the P4 netlist was stopped
+by the kernel for lack of memory after 65 minutes in Verilator's own passes,
+at 9.8 GB. The full-size netlists (644,638 and 525,408 cells) passed the
+reset run in Icarus before this release's unit changes, and never finished a
+Verilator build.
 
 In the runs with ``+no_reset`` the first reported unknown outputs were the
 VALID and READY outputs of every port (``s_wready_o`` excepted), all four
@@ -903,10 +917,7 @@ sample even there.
 
 The following are open:
 
-- no netlist has finished its Verilator build, so ``smoke`` and ``random``
-  have not run on either variant. The builds of P3RT (525,408 cells) never got
-  past Verilator's own passes to the C++ compile while the two layouts held up
-  to 15 GB. We have no measured peak for a complete build;
-- no netlist synthesized at reduced sizes was tried. The variant tops take
-  only ``APB_ADDR_W`` as a parameter, and the queue depth and the port counts
-  are fixed in ``fy_pkg``, so a smaller build needs a change to the RTL.
+- the netlists are not of the release RTL (see above);
+- at ``GLS_SIZES`` the scoreboard still takes the package's 64 reads per
+  port, and the reset ``WR_HIGH`` of 32 is never reached in a 16-entry queue,
+  so these runs do not exercise the write drain.
