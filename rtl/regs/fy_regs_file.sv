@@ -135,52 +135,14 @@ module fy_regs_file
   localparam int unsigned XsrIntervals = 7;
   localparam int unsigned SpanW = REFI_W + 3;
 
-  logic [TIMER_W-1:0] xsr_new;
-  logic [ REFI_W-1:0] refi_new;
-  logic [  SpanW-1:0] xsr_span;
-  logic [  SpanW-1:0] refi_span;
-  logic               settle_refused;
-  logic               xsr_refused;
-
-  always_comb begin
-    xsr_new  = '0;
-    refi_new = '0;
-    for (int unsigned s = 0; s < NUM_SP; s++) begin
-      if (timing_sp == SP_W'(s)) begin
-        xsr_new  = timing_q[s].t_xsr;
-        refi_new = timing_q[s].t_refipb;
-      end
-    end
-    if (block_word == 5'(TIMING_XSR)) begin
-      xsr_new = merged[TIMER_W-1:0];
-    end
-    if (block_word == 5'(TIMING_REFIPB)) begin
-      refi_new = merged[REFI_W-1:0];
-    end
-  end
-
-  assign xsr_span = SpanW'((xsr_new == '0) ? TIMER_W'(1) : xsr_new) + SpanW'(XsrMargin);
-  assign refi_span = SpanW'(refi_new) * SpanW'(XsrIntervals);
-  assign settle_refused = hit_ctrl && (word == WORD_ADDR_W'(W_REFCFG))
-      && (merged[4:0] >= 5'd7) && (merged[4:0] <= 5'd23);
-  assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
-      || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
-
-  // SELF-REFRESH ENTRY RULE
-  // W + tRP + 3 of the table after the write must fit in seven intervals, as
-  // tXSR + 3 must, so that no self-refresh entry spans more than 14. Each of
-  // the waits that make up W is compared on its own, which keeps a max tree
-  // off the PSLVERR path.
-  localparam int unsigned FirstWaits = 7;
-
-  // Only the fields of the rule are read.
+  // Only the fields of the interval rules are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  timing_t                               table_new;
+  timing_t             table_new;  // addressed table as the write leaves it
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [FirstWaits-1:0][TIMER_W-1:0] first_waits;
-  logic    [FirstWaits-1:0]              first_over;
-  logic    [     SpanW-1:0]              precharge_span;
-  logic                                  entry_refused;
+  logic    [SpanW-1:0] xsr_span;
+  logic    [SpanW-1:0] refi_span;
+  logic                settle_refused;
+  logic                xsr_refused;
 
   function automatic logic [TIMER_W-1:0] wait_of(input logic [TIMER_W-1:0] value);
     return (value == '0) ? TIMER_W'(1) : value;
@@ -195,6 +157,25 @@ module fy_regs_file
     end
     table_new = timing_write(table_new, block_word, merged[REFI_W-1:0]);
   end
+
+  assign xsr_span = SpanW'(wait_of(table_new.t_xsr)) + SpanW'(XsrMargin);
+  assign refi_span = SpanW'(table_new.t_refipb) * SpanW'(XsrIntervals);
+  assign settle_refused = hit_ctrl && (word == WORD_ADDR_W'(W_REFCFG))
+      && (merged[4:0] >= 5'd7) && (merged[4:0] <= 5'd23);
+  assign xsr_refused = hit_timing && ((block_word == 5'(TIMING_XSR))
+      || (block_word == 5'(TIMING_REFIPB))) && (xsr_span > refi_span);
+
+  // SELF-REFRESH ENTRY RULE
+  // W + tRP + 3 of the table after the write must fit in seven intervals, as
+  // tXSR + 3 must, so that no self-refresh entry spans more than 14. Each of
+  // the waits that make up W is compared on its own, which keeps a max tree
+  // off the PSLVERR path.
+  localparam int unsigned FirstWaits = 7;
+
+  logic [FirstWaits-1:0][TIMER_W-1:0] first_waits;
+  logic [FirstWaits-1:0]              first_over;
+  logic [     SpanW-1:0]              precharge_span;
+  logic                               entry_refused;
 
   assign first_waits = {
     table_new.t_rfcab,
