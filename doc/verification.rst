@@ -116,8 +116,8 @@ Units
    * - Sequencer: stop admission, drain or hold, settle refresh, MRW table,
        clock and PHY handshakes, new timing table, resume
      - ``cg_switch.x_pair_mode``
-     - ``unit-fsw`` (``main``, ``step_order``), ``top-switch``,
-       ``top-stress``
+     - ``unit-fsw`` (``main``, ``step_order``, ``step_fixed_target``),
+       ``top-switch``, ``top-stress``
    * - Sequencer: power-down and self-refresh
      - ``cg_power.cp_move``
      - ``unit-fsw`` (``pd_refresh``, ``sr_command_switch``,

@@ -61,14 +61,14 @@ module fy_fsw_req
 
   assign idle_all = (&q_empty_i) && !(|inflight_i) && ports_idle_i;
 
-  assign step_target = cur_sp_i + 1'b1;
+  assign step_target = step_sp_q;
   assign cancel_o = sw_cmd_valid_i && (sw_cmd_i.op == SW_NONE);
   assign want_action = (step_q && !step_reached) || sw_valid_q
       || ((cfg_i.sr_idle != '0) && (sr_count_q >= cfg_i.sr_idle));
 
-  // A step-down goes ahead of a software switch to a higher rate. A software
-  // switch to its rate or lower is served instead and makes the step-down
-  // moot, and so does a switch that reached its rate while it waited.
+  // A step-down goes ahead of a software switch to a higher rate. A switch to its
+  // target or lower is served instead, and one that reaches the target while it
+  // waits drops it. The target is set at the request, not from the later rate.
   // Channels leave power-down before any sequence starts.
   assign step_reached = cur_sp_i >= step_sp_q;
 

@@ -1327,6 +1327,37 @@ module tb_fy_fsw;
     phy_delay_max = 8;
   endtask
 
+  // A step-down requested at SP1 while a switch to SP0 runs keeps its target
+  // of SP2, one below the set point of the request. It is served after that
+  // switch as one switch from SP0 to SP2, with no stop at SP1.
+  task automatic test_step_fixed_target();
+    string what;
+    what = "step-down at SP1 during a switch to SP0";
+    if (cur_sp != SP1) run_switch(1, 1'b0, 1'b0);
+    #1;
+    cfg.auto_step_down = 1'b1;
+    phy_delay_min = 30;
+    phy_delay_max = 40;
+    clk_change_log.delete();
+    send_cmd(SW_SWITCH, 0);
+    `WAIT_FOR("switch busy", switch_busy === 1'b1)
+    #1;
+    step_down[$urandom_range(1)] = 1'b1;
+    @(posedge cclk);
+    #1;
+    step_down = '0;
+    check(cur_sp == SP1 && switch_busy, $sformatf("%s: switch ended before the step-down", what));
+    wait_switches_end();
+    check(clk_change_log.size() == 2 && clk_change_log[0] == 0 && clk_change_log[1] == 2,
+          $sformatf("%s: clock changes to %p, expected '{0, 2}", what, clk_change_log));
+    check(cur_sp == SP2 && clk_sp_now == SP2 && timing == sp_timing[SP2], $sformatf(
+          "%s: final set point SP%0d", what, cur_sp));
+    #1;
+    cfg.auto_step_down = 1'b0;
+    phy_delay_min = 1;
+    phy_delay_max = 8;
+  endtask
+
   // ERROR EVENTS AT THE FLOOR
   // Every window over the threshold raises one STEP_DOWN event, whether or
   // not the step is taken. At SP2 no switch may start, and above it none may
@@ -1777,6 +1808,10 @@ module tb_fy_fsw;
       "step_same_target": begin
         run_init($urandom_range(2));
         test_step_same_target();
+      end
+      "step_fixed_target": begin
+        run_init($urandom_range(2));
+        test_step_fixed_target();
       end
       "sr_command_switch": begin
         run_init($urandom_range(2));
