@@ -270,7 +270,7 @@ package fy_pkg;
     logic [23:0] sr_idle;  // cycles before self-refresh, zero never
     logic [7:0] rt_watermark;  // prefetch watermark
     logic [15:0] rt_timeout;  // watermark wait limit, cycles
-    logic [4:0] ref_settle;  // credit level reached before self-refresh, two's complement
+    logic [4:0] ref_settle;  // settle level cap of a switch or SRE, two's complement
     logic [SP_W-1:0] boot_sp;
   } ctrl_cfg_t;
 
