@@ -309,12 +309,12 @@ package fy_pkg;
     logic                    switch_busy;
     logic                    self_refresh;
     logic [NUM_CHANNELS-1:0] power_down;
-    logic                    wm_timeout;     // last switch ended its watermark wait on timeout
-    logic                    err_at_floor;   // step-down wanted at SP2
-    logic                    switch_refused; // last switch refused, waits past the settle bound
-    logic [15:0]             err_count_ch0;  // errors in the current window
+    logic                    wm_timeout;      // last switch ended its watermark wait on timeout
+    logic                    err_at_floor;    // step-down wanted at SP2
+    logic                    switch_refused;  // last switch refused, waits past the settle bound
+    logic [15:0]             err_count_ch0;   // errors in the current window
     logic [15:0]             err_count_ch1;
-    logic [31:0]             err_total_ch0;  // errors since controller reset
+    logic [31:0]             err_total_ch0;   // errors since controller reset
     logic [31:0]             err_total_ch1;
   } ctrl_status_t;
 
