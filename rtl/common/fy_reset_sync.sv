@@ -38,11 +38,16 @@ module fy_reset_sync #(
     end
   end
 
-  // The output is also gated by the input, so it reads asserted whenever the
-  // input is. A simulation that starts the stages from random values and the
-  // input already low gives the clear no falling edge, and the last stage
-  // would otherwise read released until its first clock edge.
+  // Simulation gates the output with the input, because a clear held low from
+  // time zero gives the stages no falling edge, and a last stage started from
+  // a random value would read released until its first clock edge. In silicon
+  // the clear acts on its level, so synthesis takes the register alone and the
+  // reset tree starts at a flop with no logic on its path.
+`ifdef SYNTHESIS
+  assign rst_no = out_q;
+`else
   assign rst_no = out_q && rst_ni;
+`endif
 
   // ASSERTIONS
   `FY_ASSERT_KNOWN(a_out_known, rst_no, clk_i, rst_ni)
