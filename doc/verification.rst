@@ -35,6 +35,10 @@ Units
    * - Port: read reorder buffer, order kept per ID
      - ``fy_port_rob.c_release_not_oldest``
      - ``unit-port``, ``top-random``, ``top-overlap``
+   * - Port and queue: of two reads of one ID to one block, the later never
+       returns data older than the earlier returned
+     - port and mapq lines and branches
+     - ``top-same-id-reads``
    * - Port: eight regions, a violation answers SLVERR and never reaches
        the device
      - ``fy_port_burst.c_region_fail_mid_burst``
@@ -118,6 +122,12 @@ Units
      - ``cg_switch.x_pair_mode``
      - ``unit-fsw`` (``main``, ``step_order``), ``top-switch``,
        ``top-stress``
+   * - Sequencer: MRW entries at the PHY, every valid entry of the boot
+       table in table order at initialization, the entries without AFTER
+       before the SRE of a switch and those with AFTER after its SRX, each
+       followed by its delay, and none in a self-refresh entry or exit
+     - fsw lines and branches
+     - ``unit-fsw`` (``main``), ``top-mrw-tables``
    * - Sequencer: power-down and self-refresh
      - ``cg_power.cp_move``
      - ``unit-fsw`` (``pd_refresh``, ``sr_command_switch``,
@@ -184,6 +194,14 @@ Errors and refused commands
      - regs lines and branches
      - ``top-apb-errors``, ``top-p3rt-apb-errors`` (``INT_STATUS.CMD_REFUSED``
        after every refused write), ``top-reg-map-cmd-pending``
+   * - Refused commands: a self-refresh entry in self-refresh, and
+       self-refresh left on a switch command
+     - fsw and regs lines and branches
+     - ``top-sr-commands``
+   * - Refused commands: a command while another waits to be served, which
+       is dropped while the waiting one is still served
+     - fsw and regs lines and branches
+     - ``top-cmd-queue``
 
 Corner cases
 ------------
@@ -244,6 +262,11 @@ Resets, switches, power states and variants
    * - APB reset alone in mid-traffic, access in the first cycle after it
      - regs lines and branches
      - ``top-reset-apb``, ``unit-regs``
+   * - APB reset during a switch that has copied its table (at the PHY
+       request, at the clock generator request and after the SRX), which
+       runs to its end with DRAM content kept
+     - regs and fsw lines and branches
+     - ``top-apb-reset-switch``
    * - Controller reset inside a port reset
      - port lines and branches
      - ``top-reset-ctrl-in-port``
@@ -277,6 +300,13 @@ requested once eight are owed reaches the controller after that refresh.
 ``c_switch_ref_limit_wr_high`` needs the eighth to come due while the switch
 stops admission, before it settles the credit, and both tests fail unless
 eight were owed between the request and SRE.
+
+``top-apb-reset-switch`` also asserts ``presetn_i`` just after a CMD write.
+The switch may then be dropped or run to its end, so that round checks only
+that STATUS, the clock and the device models agree on one outcome.
+``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
+of their block and at least 50 pairs of consecutive reads saw different
+writes, so the ordering rule cannot pass unexercised.
 
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the
