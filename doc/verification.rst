@@ -124,8 +124,9 @@ Units
        ``top-stress``
    * - Sequencer: MRW entries at the PHY, every valid entry of the boot
        table in table order at initialization, the entries without AFTER
-       before the SRE of a switch and those with AFTER after its SRX, each
-       followed by its delay, and none in a self-refresh entry or exit
+       before the SRE of a switch and those with AFTER after its SRX, the
+       next command no sooner than each entry's delay plus one cycle, and
+       none in a self-refresh entry or exit
      - fsw lines and branches
      - ``unit-fsw`` (``main``), ``top-mrw-tables``
    * - Sequencer: power-down and self-refresh

@@ -173,8 +173,8 @@ endclass
 //   order, both flags alike, before its REFab;
 // - a switch issues the valid entries of the target without AFTER before
 //   its SRE and those with AFTER after its SRX, each in table order;
-// - the next command of either slot comes at least the entry's delay after
-//   each MRW;
+// - the next command of either slot follows each MRW by at least its delay
+//   plus one cycle;
 // - a self-refresh entry and exit issue no MRW.
 class fy_test_mrw_tables extends fy_test_spec;
   logic [31:0] words[NUM_SP][MrwEntries];
@@ -182,7 +182,7 @@ class fy_test_mrw_tables extends fy_test_spec;
   int unsigned mrw_checked;
   int unsigned delays_checked;
   int unsigned delays_open;
-  longint margin_min;  // smallest gap to the next command less the delay
+  longint margin_min;  // smallest gap to the next command less the delay and one
 
   function new(fy_tb_env env);
     super.new(env);
@@ -245,15 +245,14 @@ class fy_test_mrw_tables extends fy_test_spec;
         if (e.next_cycle < 0) begin
           delays_open++;
         end else begin
-          gap = e.next_cycle - e.cycle;
-          if (gap < longint'(want[n][23:16])) begin
+          gap = e.next_cycle - e.cycle - longint'(want[n][23:16]) - 1;
+          if (gap < 0) begin
             fy_tb_log::error("mrw-tables", $sformatf(
                              "%s, channel %0d: next command %0d cycles after MRW %02h=%02h, delay %0d",
-                             what, ch, gap, e.mr_addr, e.mr_data, want[n][23:16]));
+                             what, ch, e.next_cycle - e.cycle, e.mr_addr, e.mr_data,
+                             want[n][23:16]));
           end
-          if (margin_min < 0 || gap - longint'(want[n][23:16]) < margin_min) begin
-            margin_min = gap - longint'(want[n][23:16]);
-          end
+          if (delays_checked == 0 || gap < margin_min) margin_min = gap;
           delays_checked++;
         end
       end
@@ -386,7 +385,7 @@ class fy_test_mrw_tables extends fy_test_spec;
     end
 
     figure("mrw-tables", $sformatf(
-           "boot SP%0d, %0d MRW compared, %0d delays checked (smallest margin %0d cycles), %0d without a next command yet",
+           "boot SP%0d, %0d MRW compared, %0d delays checked (smallest margin past delay plus one %0d cycles), %0d without a next command yet",
            boot_sp, mrw_checked, delays_checked, margin_min, delays_open));
     if (delays_checked == 0) fy_tb_log::error("mrw-tables", "no MRW delay checked");
   endtask
