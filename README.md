@@ -223,6 +223,10 @@ yet built, with its reason.
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
   `make unit-sched` does.
+- `make top-apb-reset-switch` also asserts `presetn_i` just after a CMD
+  write, where the switch may be dropped or run to its end. On seeds 1 to 3
+  that switch was dropped every time, so a switch that completes after such
+  an early reset is not reached by the test.
 - `make pnr`: fy_refresh, fy_rdret and fy_sched pass on the RTL of this
   release, and fy_mapq and fy_qos passed on the RTL before its admission
   change. fy_regs, fy_fsw, fy_port and the real-time port have not been laid
