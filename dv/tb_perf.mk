@@ -1,6 +1,8 @@
 # PERFORMANCE, SWITCH AND REVIEW-CASE TESTS
 # These run on the P4 bench binary of dv/tb.mk, which must be included first.
 # Each entry is name:seed, with the plusargs of the run in PERF_ARGS_<name>.
+# Every run starts from random initial values drawn with the entry's seed, as
+# the runs of the test list do.
 # The error limit lets a run go on after a device violation or an assertion,
 # so the figures are still printed. Any %Error line in the log then fails the
 # run, as do the violations counted at its end.
@@ -18,7 +20,8 @@ define tb_perf_rule
 top-$(1): $(TB_BIN_P4)
 	@mkdir -p $(TB_DIR)/logs
 	@log=$(TB_DIR)/logs/p4_$(1)_$(2).log; \
-	$(TB_RUN_LIMIT) $(TB_BIN_P4) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
+	$(TB_RUN_LIMIT) $(TB_BIN_P4) +test=$(1) +seed=$(2) \
+	  +verilator+seed+$(2) +verilator+rand+reset+2 $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
 	grep -E '^[0-9. ]+ns FIGURE' $$$$log | sed 's/^[0-9. ]*ns //'; \
 	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS' && ! grep -q '%Error' $$$$log; then \
@@ -47,7 +50,8 @@ define tb_perf_p3rt_rule
 top-p3rt-$(1): $(TB_BIN_P3RT)
 	@mkdir -p $(TB_DIR)/logs
 	@log=$(TB_DIR)/logs/p3rt_$(1)_$(2).log; \
-	$(TB_RUN_LIMIT) $(TB_BIN_P3RT) +test=$(1) +seed=$(2) $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
+	$(TB_RUN_LIMIT) $(TB_BIN_P3RT) +test=$(1) +seed=$(2) \
+	  +verilator+seed+$(2) +verilator+rand+reset+2 $(TB_PERF_ARGS) $(PERF_ARGS_$(1)) > $$$$log 2>&1; code=$$$$?; \
 	grep -E '^[0-9. ]+ns FIGURE' $$$$log | sed 's/^[0-9. ]*ns //'; \
 	line=$$$$(grep -E '^(PASS|FAIL) top-' $$$$log | tail -n 1); \
 	if [ $$$$code -eq 0 ] && echo "$$$$line" | grep -q '^PASS' && ! grep -q '%Error' $$$$log; then \
