@@ -293,16 +293,21 @@ instead of holding CI until its own limit. The mutant runner counts such a
 stop as a time-out, never as a kill. ``make test`` writes the wall time and
 exit code of every run to ``run_times.txt`` beside its results.
 
-The top-level runs of ``dv/tests/top_tests.list`` start from random initial
-values drawn from their seed (``+verilator+rand+reset+2``), as the unit
-benches of the port, register file, sequencer and common cells do. The bench
+The top-level runs of ``dv/tests/top_tests.list`` and ``dv/tb_perf.mk`` start
+from random initial values drawn from their seed
+(``+verilator+rand+reset+2``), as the unit benches of the port, register
+file, sequencer and common cells do. The bench
 drives every reset high and then low in the first time step, so each
 asynchronous clear sees a falling edge, and the device model, the clock
 generator and the AXI reset checks start after the first edge of their
 clocks, while every reset is still asserted. The reset synchronizers gate
 their output with their input, so a domain whose synchronizer stages start
-released still reads in reset until its first clock edge. The tests of
-``dv/tb_perf.mk`` start from zero.
+released still reads in reset until its first clock edge.
+
+We ran every test of ``dv/tb_perf.mk`` at its seed 1 from zero and from
+random initial values drawn with seeds 1, 2 and 3. Every log was the same
+apart from its run times, so at that seed no figure changed with the
+initial values.
 
 The limits are make variables, in seconds. They were set from one coverage
 run on an 8-core machine shared with other builds, with a load average

@@ -91,10 +91,9 @@ a line `N passed, N failed`. A test in the known-issues list below still runs
 and is reported as KNOWN without failing the run. Every bench build and every
 run has a wall-time limit (`UNIT_BUILD_TIMEOUT`, `UNIT_TIMEOUT`,
 `TB_BUILD_TIMEOUT`, `TB_TIMEOUT`), and a run cut at its limit fails. The
-top-level tests of `dv/tests/top_tests.list` and the unit tests of the port,
-register file, sequencer and common cells start from random initial values
-drawn from their seed (`+verilator+rand+reset+2`). The performance,
-switch-overhead and review-case tests of `dv/tb_perf.mk` start from zero.
+top-level tests of `dv/tests/top_tests.list` and `dv/tb_perf.mk` and the unit
+tests of the port, register file, sequencer and common cells start from random
+initial values drawn from their seed (`+verilator+rand+reset+2`).
 
 | Target | What it does |
 |---|---|
