@@ -331,9 +331,13 @@ file, sequencer and common cells do. The bench
 drives every reset high and then low in the first time step, so each
 asynchronous clear sees a falling edge, and the device model, the clock
 generator and the AXI reset checks start after the first edge of their
-clocks, while every reset is still asserted. The reset synchronizers gate
-their output with their input, so a domain whose synchronizer stages start
-released still reads in reset until its first clock edge.
+clocks, while every reset is still asserted. In simulation the reset
+synchronizers gate their output with their input, so a domain whose
+synchronizer stages start released still reads in reset until its first
+clock edge. Synthesis takes the last register alone, because a flop held by
+its clear is cleared in silicon whatever its edge, and the gate put a
+combinational path with the fanout of the whole reset tree on the ports'
+resets (P3RT at ``GLS_SIZES`` missed 320 MHz on ``aclk`` by 1,695 ps with it).
 
 We ran every test of ``dv/tb_perf.mk`` at its seed 1 from zero and from
 random initial values drawn with seeds 1, 2 and 3. Every log was the same

@@ -135,7 +135,7 @@ stated.
 | Switch requested with 7.55 refreshes owed, eight owed before SRE, and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 14 (hold and drain), at most 8.19 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
-| Lone read behind three write streams | served within its wait bound | 37 cycles | `make top-lone-read` |
+| Lone read behind three write streams, 8 reads at each QUEUE_WAIT | served within its wait bound | worst 78.1 cycles at QUEUE_WAIT 1024, 40.0 at QUEUE_WAIT 64 | `make top-lone-read` |
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 98.3% of branches in total, lowest unit fsw at 98.7% of lines and 95.8% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 32,776 R beats and 2,645 B checked in random (453 s); P3RT: pass, 30,071 R beats and 1,432 B (311 s) | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
