@@ -175,7 +175,7 @@ with the 256-bit datapath and every clock kept.
 | fy_refresh | 393 | full | +950.4 / +1,106.9 | +46.6 / +47.2 | 0 | 7 min | pass | `make pnr-fy_refresh` |
 | fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
 | fy_qos | 12,154 | `NUM_PORTS=4` | +347.5 / +843.7 | +45.1 / +37.2 | 0 | 144 min | pass | `make pnr-fy_qos` |
-| fy_fsw | 5,455 | full | not run on this RTL | | | | not run | `make pnr-fy_fsw` |
+| fy_fsw | 5,497 | full | +721.5 / +1,516.6 | +47.8 / +30.7 | 0 | 61 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
 | fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
