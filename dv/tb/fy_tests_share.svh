@@ -335,11 +335,13 @@ endclass
 // 10,000-cycle window, counted as column commands on its rows. Every
 // real-time read must meet the starvation limit and every AR RT_LIMIT.
 // rt-isolation-limit8 runs the same with RT_LIMIT 8, and +iso_rt_limit
-// overrides RT_LIMIT in both.
+// overrides RT_LIMIT in both. rt-isolation-reverse and +iso_reverse take port
+// 1 as the victim first, so a shortfall can be told from the phase order.
 class fy_test_rt_isolation extends fy_test_share_frame;
   longint warmup = 5000;
   int windows = 2;
   int unsigned rt_limit_setting = 32;
+  int victim_order[$] = '{0, 1};
   logic [15:0] victim_rate = 16'h0040;
   logic [15:0] aggressor_rate = 16'h0010;
 
@@ -349,6 +351,7 @@ class fy_test_rt_isolation extends fy_test_share_frame;
     rt_max_beats = 8;
     rt_channel0  = 1;
     void'($value$plusargs("iso_rt_limit=%d", rt_limit_setting));
+    if ($test$plusargs("iso_reverse")) victim_order = '{1, 0};
   endfunction
 
   task one_victim(int victim);
@@ -451,8 +454,7 @@ class fy_test_rt_isolation extends fy_test_share_frame;
 
   virtual task body();
     setup_share();
-    one_victim(0);
-    one_victim(1);
+    foreach (victim_order[k]) one_victim(victim_order[k]);
   endtask
 endclass
 
@@ -699,6 +701,11 @@ function automatic fy_test fy_make_share_test(string name, fy_tb_env env);
     end
     "rt-isolation": begin
       rt_isolation = new(env);
+      return rt_isolation;
+    end
+    "rt-isolation-reverse": begin
+      rt_isolation = new(env);
+      rt_isolation.victim_order = '{1, 0};
       return rt_isolation;
     end
     "rt-isolation-limit8": begin

@@ -214,6 +214,18 @@ yet built, with its reason.
   reads come first. About 20 of the 48 entries hold the writer's writes
   below WR_HIGH. The test passes at RT_LIMIT 8
   (`make top-p3rt-rt-isolation-limit8`).
+- `make top-p3rt-rt-isolation-reverse` fails (listed in KNOWN_FAILS). It is
+  the same test with port 1 as the victim first. On seed 1 port 1 gets 0.817
+  of its share and port 0 then 0.905 (worst 10,000-cycle window). Over seeds
+  1 to 3 of both orders port 0 gets 0.783 to 0.987 and port 1 0.770 to 0.871,
+  and each port falls short both as the first victim and as the second. In
+  every phase the real-time port and the writer are admitted at their
+  programmed rates (0.500 and 0.063 to 0.066 request per cycle), and the
+  victim gets the rest of a channel 0 utilization that varies from 0.769 to
+  0.816 between phases. The shortfall thus follows the utilization of the
+  phase, not the port or the phase order. The rates programmed on the
+  channel add up to 0.8125, above the 0.769 to 0.800 of every phase that
+  fell short, so the case does not test the share target.
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
