@@ -24,4 +24,5 @@ package fy_tb_pkg;
   `include "fy_tests_stress.svh"
   `include "fy_tests_refresh.svh"
   `include "fy_tests_regs.svh"
+  `include "fy_tests_isolation.svh"
 endpackage

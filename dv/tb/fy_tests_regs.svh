@@ -685,6 +685,6 @@ function automatic fy_test fy_make_regs_test(string name, fy_tb_env env);
       reg_map = new(env, 1);
       return reg_map;
     end
-    default: return null;
+    default: return fy_make_isolation_test(name, env);
   endcase
 endfunction
