@@ -44,13 +44,15 @@ Units
        only
      - qos lines and branches
      - ``unit-qos`` (``share_regulated``, ``share_space``), ``top-isolation``,
+       ``top-isolation-read-p<n>``, ``top-isolation-rw-p<n>``,
        ``top-p3rt-share-limit16``
    * - QoS: no slot for a port over budget while a port within budget has
        a request for the channel, and the real-time port's entries count
        against ``PAGE.RT_RESERVE``
      - qos and mapq lines and branches
      - ``unit-qos`` (``rt_space_wait``), ``unit-mapq`` (``full``),
-       ``top-p3rt-rt-drain-share``, ``top-p3rt-rt-isolation``
+       ``top-p3rt-rt-drain-share``, ``top-p3rt-rt-isolation``,
+       ``top-p3rt-rt-isolation-reverse``
    * - QoS: weighted deficit arbitration
      - qos lines and branches
      - ``unit-qos`` (``weights``, ``share_ch0``, ``share_both``), ``top-isolation``

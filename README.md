@@ -124,6 +124,7 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
+| Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.4% (worst window of the eight tests, also over seeds 1 to 3) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
 | Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
