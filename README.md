@@ -123,6 +123,7 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
+| Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.4% (worst window of the eight tests, also over seeds 1 to 3) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
 | Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
@@ -213,6 +214,18 @@ yet built, with its reason.
   reads come first. About 20 of the 48 entries hold the writer's writes
   below WR_HIGH. The test passes at RT_LIMIT 8
   (`make top-p3rt-rt-isolation-limit8`).
+- `make top-p3rt-rt-isolation-reverse` fails (listed in KNOWN_FAILS). It is
+  the same test with port 1 as the victim first. On seed 1 port 1 gets 0.817
+  of its share and port 0 then 0.905 (worst 10,000-cycle window). Over seeds
+  1 to 3 of both orders port 0 gets 0.783 to 0.987 and port 1 0.770 to 0.871,
+  and each port falls short both as the first victim and as the second. In
+  every phase the real-time port and the writer are admitted at their
+  programmed rates (0.500 and 0.063 to 0.066 request per cycle), and the
+  victim gets the rest of a channel 0 utilization that varies from 0.769 to
+  0.816 between phases. The shortfall thus follows the utilization of the
+  phase, not the port or the phase order. The rates programmed on the
+  channel add up to 0.8125, above the 0.769 to 0.800 of every phase that
+  fell short, so the case does not test the share target.
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
