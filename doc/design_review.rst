@@ -371,7 +371,8 @@ reads. One reviewer checked the change.
        for the channel, with or without queue space.
      - ``make unit-qos`` (``rt_space_wait``), ``make unit-mapq`` (``full``),
        ``make top-p3rt-rt-drain-share``, ``make top-p3rt-rt-isolation``
-       (met with port 0 as the victim, not yet with port 1)
+       (not met on either port, because the rates within budget exceed
+       what the channel carries in that mix)
    * - D7
      - A self-refresh entry is never refused, and its first wait (the longest
        of tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP, plus tRP) is

@@ -204,16 +204,20 @@ yet built, with its reason.
 
 - `make top-p3rt-rt-isolation` fails (listed in KNOWN_FAILS). The real-time
   port takes its full rate (QOS_RATE 0x0080) with every read urgent and
-  RT_LIMIT 32 beside a saturating writer, and a general reader programmed to
-  25% gets 0.987 of its share as port 0 but 0.770 as port 1 (worst
-  10,000-cycle window). Ports over budget no longer take a slot that a port
-  within budget waits for, and none of the real-time port's admissions is
-  over budget. The rates programmed on the channel add up to 0.81 of it,
-  while in this mix of urgent reads and parked writes the data bus carries
-  0.77, so one port within budget must fall short, and urgent real-time
-  reads come first. About 20 of the 48 entries hold the writer's writes
-  below WR_HIGH. The test passes at RT_LIMIT 8
-  (`make top-p3rt-rt-isolation-limit8`).
+  RT_LIMIT 32 beside a saturating writer of weight 8, and a general reader
+  programmed to 25% with weight 1 falls short on either port. In its worst
+  10,000-cycle window it gets 0.987 (port 0) and 0.770 (port 1) of its share
+  with seed 1, 0.846 and 0.824 with seed 2, and 0.875 and 0.784 with seed 3
+  (`make top-p3rt-rt-isolation TOP_SEEDS="1 2 3"`). The shortfall follows
+  the data-bus utilization of channel 0, 0.769 to 0.816 per phase, and not
+  the port. The rates within budget on the channel add up to 0.81 of it.
+  Urgent real-time reads come first and the writer takes its own rate of
+  1/16 through its weight, so the reader gets the utilization less about
+  0.565, which gives 0.95 of its share only from 0.80 up. Ports over budget
+  no longer take a slot that a port within budget waits for, and none of
+  the real-time port's admissions is over budget. About 20 of the 48
+  entries hold the writer's writes below WR_HIGH. The test passes at
+  RT_LIMIT 8 (`make top-p3rt-rt-isolation-limit8`).
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
