@@ -202,30 +202,25 @@ hold buffers at clock tree synthesis against 3,916.
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- `make top-p3rt-rt-isolation` fails (listed in KNOWN_FAILS). The real-time
-  port takes its full rate (QOS_RATE 0x0080) with every read urgent and
-  RT_LIMIT 32 beside a saturating writer, and a general reader programmed to
-  25% gets 0.987 of its share as port 0 but 0.770 as port 1 (worst
-  10,000-cycle window). Ports over budget no longer take a slot that a port
-  within budget waits for, and none of the real-time port's admissions is
-  over budget. The rates programmed on the channel add up to 0.81 of it,
-  while in this mix of urgent reads and parked writes the data bus carries
-  0.77, so one port within budget must fall short, and urgent real-time
-  reads come first. About 20 of the 48 entries hold the writer's writes
-  below WR_HIGH. The test passes at RT_LIMIT 8
-  (`make top-p3rt-rt-isolation-limit8`).
-- `make top-p3rt-rt-isolation-reverse` fails (listed in KNOWN_FAILS). It is
-  the same test with port 1 as the victim first. On seed 1 port 1 gets 0.817
-  of its share and port 0 then 0.905 (worst 10,000-cycle window). Over seeds
-  1 to 3 of both orders port 0 gets 0.783 to 0.987 and port 1 0.770 to 0.871,
-  and each port falls short both as the first victim and as the second. In
-  every phase the real-time port and the writer are admitted at their
-  programmed rates (0.500 and 0.063 to 0.066 request per cycle), and the
-  victim gets the rest of a channel 0 utilization that varies from 0.769 to
-  0.816 between phases. The shortfall thus follows the utilization of the
-  phase, not the port or the phase order. The rates programmed on the
-  channel add up to 0.8125, above the 0.769 to 0.800 of every phase that
-  fell short, so the case does not test the share target.
+- `make top-p3rt-rt-isolation` and `make top-p3rt-rt-isolation-reverse`
+  fail (listed in KNOWN_FAILS). The real-time port takes its full rate
+  (QOS_RATE 0x0080) with every read urgent and RT_LIMIT 32 beside a
+  saturating writer of weight 8 and QOS_RATE 0x0010, and a general reader
+  programmed to 25% with weight 1 falls short on either port and in either
+  order. In its worst 10,000-cycle window it gets 0.987 (port 0) and 0.770
+  (port 1) of its share with seed 1, 0.846 and 0.824 with seed 2, and 0.875
+  and 0.784 with seed 3; with port 1 first, 0.817 (port 1) and 0.905 (port 0)
+  with seed 1. In every phase the real-time port and the writer are admitted
+  at their programmed rates (0.500 and 0.063 to 0.066 request per cycle), and
+  the reader gets the rest of a channel 0 utilization of 0.769 to 0.816 per
+  phase, so the shortfall follows the utilization and not the port or the
+  order. The rates within budget on the channel add up to 0.8125, which this
+  mix of random real-time row misses and parked writes does not carry. None
+  of the admissions in the failing windows is over budget, and about 20 of
+  the 48 entries hold the writer's writes below WR_HIGH. The test passes at
+  RT_LIMIT 8 (`make top-p3rt-rt-isolation-limit8`). A share can hold only
+  while the rates within budget on a channel stay within what its traffic
+  lets it carry; whether the share target assumes that is not settled.
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
