@@ -9,17 +9,29 @@
 
   // SET-POINT SWITCHES
   // Sampled on the cclk edge that changes the set point, with the mode the
-  // switch ran in. The pair code is from * 4 + to.
+  // switch ran in. The pair code is from * 4 + to. Nothing is sampled before
+  // the first edge after a controller reset, so neither random initial
+  // values nor the return of cur_sp to its reset value count as a switch.
   logic [1:0] cover_sp_q;
+  logic       cover_sp_valid_q;
   logic [3:0] cover_sp_pair;
   logic       cover_drain;
 
-  always_ff @(posedge clk_if.cclk) cover_sp_q <= u_dut.u_core.cur_sp;
+  always_ff @(posedge clk_if.cclk or negedge rst_if.cresetn) begin
+    if (!rst_if.cresetn) begin
+      cover_sp_q       <= '0;
+      cover_sp_valid_q <= 1'b0;
+    end else begin
+      cover_sp_q       <= u_dut.u_core.cur_sp;
+      cover_sp_valid_q <= 1'b1;
+    end
+  end
 
   assign cover_sp_pair = {cover_sp_q, u_dut.u_core.cur_sp};
   assign cover_drain   = u_dut.u_core.cfg.drain_mode;
 
-  covergroup cg_switch @(posedge clk_if.cclk iff (u_dut.u_core.cur_sp != cover_sp_q));
+  covergroup cg_switch @(posedge clk_if.cclk iff (cover_sp_valid_q &&
+                                                  u_dut.u_core.cur_sp != cover_sp_q));
     cp_pair: coverpoint cover_sp_pair {
       bins sp0_to_sp1 = {4'b0001};
       bins sp0_to_sp2 = {4'b0010};
@@ -49,6 +61,7 @@
 
   cover_power_e cover_power;
   cover_power_e cover_power_q;
+  logic         cover_power_valid_q;
   logic [3:0]   cover_power_move;  // from and to state
 
   always_comb begin
@@ -61,11 +74,20 @@
     end
   end
 
-  always_ff @(posedge aclk[0]) cover_power_q <= cover_power;
+  // Starts from the controller reset, as the set-point sample above
+  always_ff @(posedge aclk[0] or negedge rst_if.cresetn) begin
+    if (!rst_if.cresetn) begin
+      cover_power_q       <= COVER_ACTIVE;
+      cover_power_valid_q <= 1'b0;
+    end else begin
+      cover_power_q       <= cover_power;
+      cover_power_valid_q <= 1'b1;
+    end
+  end
 
   assign cover_power_move = {cover_power_q, cover_power};
 
-  covergroup cg_power @(posedge aclk[0] iff (cover_power != cover_power_q));
+  covergroup cg_power @(posedge aclk[0] iff (cover_power_valid_q && cover_power != cover_power_q));
     cp_move: coverpoint cover_power_move {
       bins active_to_power_down = {4'b0001};
       bins power_down_to_active = {4'b0100};
