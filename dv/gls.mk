@@ -108,7 +108,8 @@ $(GLS_DIR)/$(1)/netlist.v: $(GLS_NETLIST_$(1)) $(GLS_MACROS)
 $(GLS_DIR)/$(1)/Vtb_top: $(GLS_DIR)/$(1)/netlist.v $(GLS_MACROS) $(TB_SOURCES) $(wildcard dv/tb/*.svh)
 	@mkdir -p $(GLS_DIR)/$(1)
 	/usr/bin/time -f '%e s, %M KB' -o $(GLS_DIR)/$(1)/build.time \
-	  $(VERILATOR) $(GLS_VERILATOR_FLAGS) $(if $(filter p3rt,$(1)),-DFY_P3RT) -Mdir $(GLS_DIR)/$(1) \
+	  $(VERILATOR) $(GLS_VERILATOR_FLAGS) $(if $(filter p3rt,$(1)),-DFY_P3RT) -DFY_TB_SIZES \
+	  $(addprefix -G,$(filter DEPTH=% MAX_READS=%,$(GLS_SIZES))) -Mdir $(GLS_DIR)/$(1) \
 	  rtl/common/fy_pkg.sv $(GLS_DIR)/$(1)/netlist.v $(GLS_MACROS) $(TB_SOURCES) \
 	  > $(GLS_DIR)/$(1)/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/$(1)/build.log; exit 1; }
 	@awk '{ printf "time %s s, peak process %.1f GB\n", $$$$1, $$$$3 / 1048576 }' \

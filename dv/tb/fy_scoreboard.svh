@@ -8,6 +8,7 @@ class fy_scoreboard;
   int reads_out[MAX_PORTS];
   int writes_out[MAX_PORTS];
   longint unsigned next_seq[MAX_PORTS];
+  int unsigned max_reads;  // reads a port may hold, MAX_READS of the DUT
   fy_wr_rec records[longint unsigned][$];  // by transaction serial
   logic [BURST_ADDR_W-1:0] record_blocks[longint unsigned][$];
 
@@ -46,13 +47,22 @@ class fy_scoreboard;
   longint unsigned n_late_accepts;
   time last_progress;
 
+  // READ LIMIT AND READ BEATS PER CHANNEL
+  int unsigned peak_reads[MAX_PORTS];
+  longint unsigned n_at_read_limit[MAX_PORTS];  // ARs that brought the port to max_reads
+  longint unsigned read_beats[NUM_CHANNELS];  // beats of accepted reads, by channel of the block
+
   function new(fy_ref_model model);
     this.model = model;
+    max_reads = MAX_READS;
     foreach (reads_out[p]) begin
       reads_out[p]  = 0;
       writes_out[p] = 0;
       next_seq[p]   = 0;
+      peak_reads[p] = 0;
+      n_at_read_limit[p] = 0;
     end
+    foreach (read_beats[ch]) read_beats[ch] = 0;
     phy_slverr_allowed = 0;
     phy_slverr_seen = 0;
     n_r_beats = 0;
@@ -212,14 +222,22 @@ class fy_scoreboard;
 
   // READ PATH
   function void ar(int port, fy_axi_txn txn, time now);
+    logic [AXI_ADDR_W-1:0] beat_addr;
     txn.t_addr = now;
     txn.addr_done = 1;
     txn.seq = next_seq[port]++;
-    if (reads_out[port] >= int'(MAX_READS)) begin
+    if (reads_out[port] >= int'(max_reads)) begin
       error(port, $sformatf(
-            "AR accepted with %0d reads outstanding: %s", reads_out[port], txn.describe()));
+            "AR accepted with %0d reads outstanding, limit %0d: %s",
+            reads_out[port], max_reads, txn.describe()));
     end
     reads_out[port]++;
+    if (reads_out[port] > int'(peak_reads[port])) peak_reads[port] = reads_out[port];
+    if (reads_out[port] == int'(max_reads)) n_at_read_limit[port]++;
+    for (int beat = 0; beat < txn.beats(); beat++) begin
+      beat_addr = txn.beat_addr(beat);
+      read_beats[int'(beat_addr[8])]++;
+    end
     reads[port][int'(txn.id)].push_back(txn);
     note_late_accept(txn, now);
     last_progress = now;

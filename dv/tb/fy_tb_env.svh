@@ -18,6 +18,11 @@ localparam logic [31:0] CTRL_INIT_EN = 32'h20;
 localparam logic [31:0] CTRL_RESET_VALUE = CTRL_REFRESH_EN;
 localparam logic [31:0] STATUS_INIT_DONE = 32'h04;
 
+// WATERMARK reset values
+localparam int unsigned WM_WR_HIGH = 32;
+localparam int unsigned WM_WR_LOW = 8;
+localparam int unsigned WM_DRAIN_CYCLES = 64;
+
 // Testbench around one controller: agents, models, checks and resets.
 class fy_tb_env;
   string test_name;
@@ -53,6 +58,27 @@ class fy_tb_env;
   bit ctrl_in_init;
   int unsigned refab_seen[NUM_CHANNELS];
 
+  // DUT SIZES
+  // A build at reduced sizes (FY_TB_SIZES) calls set_sizes() from tb_top.
+  int unsigned queue_depth = QUEUE_DEPTH;
+  int unsigned max_reads = MAX_READS;
+  bit reduced_sizes = 0;
+  int unsigned wr_high = WM_WR_HIGH;  // watermarks for the queue depth
+  int unsigned wr_low = WM_WR_LOW;
+
+  // WRITE RUNS AT THE PHY
+  // A run is a sequence of WR column commands on one channel with no RD
+  // between them. A read waits on a channel while the beats of accepted
+  // reads for it outnumber its RD commands, so a read still in its port
+  // counts as waiting.
+  longint unsigned rd_issued[NUM_CHANNELS];
+  longint unsigned wr_issued[NUM_CHANNELS];
+  longint unsigned wr_behind_reads[NUM_CHANNELS];  // WR while a read waited
+  longint unsigned runs_behind_reads[NUM_CHANNELS];  // wr_high - wr_low WRs, a read waiting throughout
+  int unsigned longest_run[NUM_CHANNELS];  // with a read waiting throughout
+  int unsigned longest_run_since[NUM_CHANNELS];  // the same from when a test clears it
+  longint rd_lost[NUM_CHANNELS];  // left waiting at the last controller reset
+
   fy_axi_txn last_txn;  // last burst made by write_block
   bit read_only[MAX_PORTS];  // the real-time port of P3RT
   logic [7:0] rt_level = '0;  // buffer level driven on rt_level_i
@@ -66,6 +92,31 @@ class fy_tb_env;
     ctrl_value = CTRL_RESET_VALUE;
     ctrl_in_init = 1;
     ctrl_reset_start = 0;
+    foreach (rd_issued[ch]) begin
+      rd_issued[ch] = 0;
+      wr_issued[ch] = 0;
+      wr_behind_reads[ch] = 0;
+      runs_behind_reads[ch] = 0;
+      rd_lost[ch] = 0;
+      longest_run[ch] = 0;
+      longest_run_since[ch] = 0;
+    end
+  endfunction
+
+  function void set_sizes(int unsigned depth, int unsigned reads);
+    queue_depth = depth;
+    max_reads = reads;
+    sb.max_reads = reads;
+    reduced_sizes = depth < QUEUE_DEPTH || reads < MAX_READS;
+    wr_high = scale_entries(WM_WR_HIGH);
+    wr_low = scale_entries(WM_WR_LOW);
+    if (wr_high < 2) wr_high = 2;
+    if (wr_low >= wr_high) wr_low = wr_high - 1;
+  endfunction
+
+  // Reset entry count n of the 48-entry queue taken to queue_depth, rounded
+  function int unsigned scale_entries(int unsigned n);
+    return (n * queue_depth + QUEUE_DEPTH / 2) / QUEUE_DEPTH;
   endfunction
 
   // Port that takes a write meant for port, away from the read-only port.
@@ -101,7 +152,43 @@ class fy_tb_env;
     fork
       watchdog();
       init_monitor();
+      write_run_monitor();
     join_none
+  endtask
+
+  task write_run_monitor();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      automatic int c = ch;
+      fork
+        begin
+          int unsigned run;
+          bit waited;
+          longint waiting;
+          run = 0;
+          waited = 0;
+          forever begin
+            @(negedge phy_vif[c].clk);
+            waiting = longint'(sb.read_beats[c]) - longint'(rd_issued[c]) - rd_lost[c];
+            if (rst_vif.cresetn !== 1'b1) begin
+              run = 0;
+              continue;
+            end
+            if (phy_vif[c].cmd[1].cmd == CMD_RD) begin
+              rd_issued[c]++;
+              run = 0;
+            end else if (phy_vif[c].cmd[1].cmd == CMD_WR) begin
+              wr_issued[c]++;
+              if (waiting > 0) wr_behind_reads[c]++;
+              waited = (run == 0 || waited) && waiting > 0;
+              run++;
+              if (waited && run > longest_run[c]) longest_run[c] = run;
+              if (waited && run > longest_run_since[c]) longest_run_since[c] = run;
+              if (waited && run == wr_high - wr_low) runs_behind_reads[c]++;
+            end
+          end
+        end
+      join_none
+    end
   endtask
 
   // A port must not accept AW or AR while the controller is in reset or not
@@ -300,6 +387,23 @@ class fy_tb_env;
     end
   endtask
 
+  // The reset WR_HIGH of 32 is never reached in a smaller queue, so the
+  // watermarks are scaled to its depth. DRAIN_MIN keeps its reset relation
+  // to them and DRAIN_CYCLES its reset value. PAGE.RT_RESERVE is left at 0.
+  task program_scaled_watermarks();
+    logic [31:0] value;
+    logic [31:0] readback;
+    value = {8'(WM_DRAIN_CYCLES), 2'b0, 6'(wr_high - wr_low), 2'b0, 6'(wr_low), 2'b0, 6'(wr_high)};
+    reg_write(REG_WATERMARK, value);
+    reg_read(REG_WATERMARK, readback);
+    if (readback !== value) begin
+      fy_tb_log::error("apb", $sformatf("WATERMARK reads %08h after writing %08h", readback, value));
+    end
+    fy_tb_log::info("init", $sformatf(
+                    "queue of %0d entries: WR_HIGH %0d, WR_LOW %0d, DRAIN_MIN %0d", queue_depth,
+                    wr_high, wr_low, wr_high - wr_low));
+  endtask
+
   // Reset release, initialization and admission.
   task bringup(bit hash = 0);
     logic [31:0] value;
@@ -315,6 +419,7 @@ class fy_tb_env;
     program_mrw();
     set_ctrl(CTRL_REFRESH_EN | CTRL_INIT_EN | (hash ? CTRL_HASH_EN : 0));
     wait_init_done();
+    if (reduced_sizes && !$test$plusargs("reset_watermarks")) program_scaled_watermarks();
     set_ctrl(ctrl_value | CTRL_ADMIT_EN);
     reg_read(REG_CTRL, value);
     if (value !== ctrl_value) begin
@@ -330,6 +435,7 @@ class fy_tb_env;
   function void ctrl_reset_assert();
     rst_vif.cresetn = 1'b0;
     sb.ctrl_reset($time);
+    foreach (rd_issued[ch]) rd_lost[ch] = longint'(sb.read_beats[ch]) - longint'(rd_issued[ch]);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) device[ch].controller_reset();
   endfunction
 
@@ -388,11 +494,39 @@ class fy_tb_env;
     wait_all_idle();
   endtask
 
+  // Write runs and read limits, printed by every test
+  function void report_queue_figures();
+    string text;
+    string part;
+    text = "";
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      part = $sformatf(
+          "ch%0d WR %0d, %0d while a read waited, %0d runs of %0d behind reads, longest %0d", ch,
+          wr_issued[ch], wr_behind_reads[ch], runs_behind_reads[ch], wr_high - wr_low,
+          longest_run[ch]);
+      text = (ch == 0) ? part : {text, "; ", part};
+    end
+    fy_tb_log::info("writes", text);
+    text = "";
+    for (int port = 0; port < num_ports; port++) begin
+      part = $sformatf("p%0d peak %0d, %0d ARs at the limit", port, sb.peak_reads[port],
+                       sb.n_at_read_limit[port]);
+      text = (port == 0) ? part : {text, "; ", part};
+    end
+    fy_tb_log::info("reads", $sformatf("limit %0d per port: %s", sb.max_reads, text));
+  endfunction
+
+  function longint unsigned total_at_read_limit();
+    total_at_read_limit = 0;
+    for (int port = 0; port < num_ports; port++) total_at_read_limit += sb.n_at_read_limit[port];
+  endfunction
+
   function void finish();
     int unsigned violations;
     int unsigned lost;
     string reason;
     lost = sb.check_empty();
+    report_queue_figures();
     violations = 0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       violations += device[ch].violations;

@@ -11,10 +11,15 @@ class fy_test;
   virtual task body();
   endtask
 
+  // Checks on the figures of the whole run, after the last response
+  virtual function void check_end();
+  endfunction
+
   task run();
     env.start();
     body();
     env.drain();
+    check_end();
     if (env.sb.n_data_checked < longint'(min_checked)) begin
       fy_tb_log::error(
           "test", $sformatf(
@@ -112,6 +117,7 @@ endclass
 // RANDOM TRAFFIC
 class fy_test_random extends fy_test;
   int unsigned per_port = 1500;
+  int unsigned drain_run;  // longest WR run of the drain phase while reads waited
 
   function new(fy_tb_env env);
     super.new(env);
@@ -146,7 +152,117 @@ class fy_test_random extends fy_test;
     env.master[env.num_ports-1].max_reads  = MAX_READS + 16;
     env.master[env.num_ports-1].max_writes = MAX_WRITES + 8;
     random_traffic(pages, per_port, 60);
+    env.wait_all_idle();
+    read_limit(pages);
+    write_drain(pages);
   endtask
+
+  // The other ports stream row-hit reads into channel 0, and port 0 then
+  // writes WR_HIGH + 1 blocks of another bank of that channel. The reads
+  // run out in fewer than QUEUE_WAIT cycles, so no write ages. Within a
+  // drain only writes take column commands, so a drain shows as a run of
+  // WR_HIGH - WR_LOW WRs with no RD between them while reads wait. A gap in
+  // the reads can also let writes through, so fewer writes may pass without
+  // a drain as well.
+  task write_drain(logic [AXI_ADDR_W-1:0] pages[$]);
+    int unsigned ready_pct[MAX_PORTS];
+    int unsigned gap_pct[MAX_PORTS];
+    longint unsigned behind_before;
+    longint unsigned wr_before;
+    fy_axi_txn txn;
+    for (int port = 1; port < env.num_ports; port++) begin
+      ready_pct[port] = env.master[port].r_ready_pct;
+      gap_pct[port] = env.master[port].ar_gap_pct;
+      env.master[port].r_ready_pct = 100;
+      env.master[port].ar_gap_pct = 0;
+    end
+    behind_before = env.wr_behind_reads[0];
+    wr_before = env.wr_issued[0];
+    env.longest_run_since[0] = 0;
+
+    // Pool pages of row 3, channel 0: bank (port - 1) for reads, bank 3 for writes
+    for (int port = 1; port < env.num_ports; port++) begin
+      for (int n = 0; n < 24; n++) begin
+        txn = new();
+        txn.write = 0;
+        txn.id = AXI_ID_W'(n % 4);
+        txn.addr = {16'd3, 2'(port - 1), 2'(n / 8), 3'(n % 8), 9'h000};
+        txn.len = 7;
+        env.master[port].submit(txn);
+      end
+    end
+    #100ns;
+    for (int n = 0; n <= int'(env.wr_high); n++) begin
+      txn = new();
+      txn.write = 1;
+      txn.id = '0;
+      txn.addr = {16'd3, 2'd3, 2'(n / 64), 3'(n / 8), 1'b0, 3'(n), 5'h00};
+      txn.len = 0;
+      txn.fill_payload(0);
+      env.master[0].submit(txn);
+    end
+    env.wait_all_idle();
+
+    drain_run = env.longest_run_since[0];
+    fy_tb_log::info("random", $sformatf(
+                    "drain phase: %0d of %0d WR on ch0 while a read waited, longest run %0d",
+                    env.wr_behind_reads[0] - behind_before, env.wr_issued[0] - wr_before,
+                    drain_run));
+    for (int port = 1; port < env.num_ports; port++) begin
+      env.master[port].r_ready_pct = ready_pct[port];
+      env.master[port].ar_gap_pct = gap_pct[port];
+    end
+  endtask
+
+  // Every port holds its R channel low while it offers eight single-beat
+  // reads more than the limit, so it reaches the limit and must hold ARREADY.
+  task read_limit(logic [AXI_ADDR_W-1:0] pages[$]);
+    int unsigned r_ready_pct[MAX_PORTS];
+    bit all_full;
+    for (int port = 0; port < env.num_ports; port++) begin
+      r_ready_pct[port] = env.master[port].r_ready_pct;
+      env.master[port].r_ready_pct = 0;
+      for (int n = 0; n < int'(env.max_reads) + 8; n++) begin
+        fy_axi_txn txn;
+        txn = new();
+        txn.write = 0;
+        txn.id = AXI_ID_W'(n % 4);
+        txn.addr = pages[$urandom%pages.size()] + 32'(($urandom % 128) * BURST_BYTES);
+        txn.len = 0;
+        env.master[port].submit(txn);
+      end
+    end
+
+    for (int step = 0; step < 50; step++) begin
+      #100ns;
+      all_full = 1;
+      for (int port = 0; port < env.num_ports; port++) begin
+        if (env.sb.reads_out[port] < int'(env.max_reads)) all_full = 0;
+      end
+      if (all_full) break;
+    end
+    #500ns;
+
+    for (int port = 0; port < env.num_ports; port++) begin
+      env.master[port].r_ready_pct = r_ready_pct[port];
+    end
+    env.wait_all_idle();
+  endtask
+
+  // At reduced sizes the last two phases must reach the read limit and a
+  // drain.
+  virtual function void check_end();
+    if (!env.reduced_sizes) return;
+    if (drain_run < env.wr_high - env.wr_low) begin
+      fy_tb_log::error("random", $sformatf(
+                       "drain phase: longest WR run behind reads %0d, expected at least WR_HIGH - WR_LOW = %0d",
+                       drain_run, env.wr_high - env.wr_low));
+    end
+    if (env.total_at_read_limit() == 0) begin
+      fy_tb_log::error("random", $sformatf(
+                       "no port reached its limit of %0d reads outstanding", env.max_reads));
+    end
+  endfunction
 endclass
 
 // REGIONS

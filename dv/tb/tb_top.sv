@@ -334,11 +334,13 @@ module tb_top;
 
   // DUT SIZES
   // A reduced build defines FY_TB_SIZES and sets these with -G. They go down
-  // by defparam, so that the instance stays the same for the stand-in and the
-  // netlist, which take no parameters.
+  // by defparam, so that the instance stays the same for the stand-in. The
+  // netlist was synthesized at these sizes and takes no parameters, so its
+  // build sets only the two that the testbench itself uses.
 `ifdef FY_TB_SIZES
   parameter int unsigned DEPTH = QUEUE_DEPTH;
   parameter int unsigned MAX_READS = fy_pkg::MAX_READS;
+`ifndef FY_GLS
   parameter int unsigned ROB_BANK_SLOTS = fy_pkg::ROB_BANK_SLOTS;
   parameter int unsigned CMD_FIFO_DEPTH = fy_port_pkg::CMD_FIFO_DEPTH;
   parameter int unsigned DATA_FIFO_DEPTH = fy_port_pkg::DATA_FIFO_DEPTH;
@@ -347,6 +349,7 @@ module tb_top;
   defparam u_dut.DEPTH = DEPTH, u_dut.MAX_READS = MAX_READS, u_dut.ROB_BANK_SLOTS = ROB_BANK_SLOTS,
       u_dut.CMD_FIFO_DEPTH = CMD_FIFO_DEPTH, u_dut.DATA_FIFO_DEPTH = DATA_FIFO_DEPTH,
       u_dut.READ_FIFO_DEPTH = READ_FIFO_DEPTH;
+`endif
 `endif
 
   // TEST
@@ -384,6 +387,9 @@ module tb_top;
     rst_if.applied = 1'b1;
 
     env = new({"top-", test_name}, seed, NumPorts);
+`ifdef FY_TB_SIZES
+    env.set_sizes(DEPTH, MAX_READS);
+`endif
 `ifdef FY_P3RT
     env.read_only[2] = 1'b1;
     // Buffer level of the real-time master, in its own clock
