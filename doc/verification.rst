@@ -856,6 +856,69 @@ Before that run, ``make gls-x-<variant>`` runs the same bench with
 that run to fail with unknown outputs. This shows that the check sees the X
 state of the netlist.
 
+Testbench at reduced sizes
+--------------------------
+
+Both the Verilator build of ``make gls`` and ``make gls-rtl`` define
+``FY_TB_SIZES`` and hand ``DEPTH`` and ``MAX_READS`` of ``GLS_SIZES`` to
+``tb_top`` as parameters. On the RTL every size of ``GLS_SIZES`` also reaches
+the variant top by ``defparam``. The netlist was synthesized at these sizes,
+so there the two values reach the testbench alone. The bench then differs
+from the full-size one as follows:
+
+- After initialization and before ``CTRL.ADMIT_EN`` is set, it writes
+  ``WATERMARK`` with the reset watermarks scaled to the queue depth and
+  rounded, so ``WR_HIGH`` is 11 and ``WR_LOW`` 3 for 16 entries. ``DRAIN_MIN``
+  is their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
+  of 64. The write must pass without ``PSLVERR`` and read back unchanged.
+  ``PAGE.RT_RESERVE`` stays at 0, because neither ``smoke`` nor ``random``
+  sets it. With ``+reset_watermarks`` the bench leaves the reset values.
+- The scoreboard fails an AR handshake on a port that already has
+  ``MAX_READS`` reads outstanding, counted from the AR handshake to the
+  handshake of the last R beat. A last R beat and an AR in the same edge
+  count as a read leaving before the next arrives.
+- ``random`` fails unless some port reached ``MAX_READS`` outstanding reads
+  and the drain phase below showed a drain.
+
+``random`` ends with two phases at every size, after the random traffic has
+completed. In the first, every port holds ``RREADY`` low while it offers eight
+single-beat reads more than ``MAX_READS``, for up to 5.5 µs. In the second,
+the ports other than port 0 each offer 24 reads of 8 beats to row 3 of
+channel 0, in banks of their own, with ``RREADY`` high and no gap between
+ARs. 100 ns later port 0 writes ``WR_HIGH`` + 1 single-beat blocks to
+another bank of channel 0. The reads are sized to end within
+``URGENCY.QUEUE_WAIT`` cycles at one RD per cycle (576 beats on P4 and 384 on
+P3RT, against 1,024 cycles), so no write should become urgent by age, and
+within a drain only writes take column commands. The phase therefore
+requires a run of at least ``WR_HIGH - WR_LOW`` WR commands on channel 0
+with no RD between them, during all of which a read waited.
+
+The bench counts from the PHY commands and the AXI handshakes alone. A read
+waits on a channel while the beats of accepted reads for that channel
+outnumber its RD commands, so a read still in its port counts as waiting.
+Every test prints the figures below at its end, and only ``random`` at
+reduced sizes checks them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - WR, WR while a read waited
+     - WR commands of each channel, and those issued while a read of that
+       channel waited
+   * - runs behind reads, longest
+     - runs of ``WR_HIGH - WR_LOW`` WR commands with no RD between them and a
+       read waiting throughout, and the longest such run
+   * - peak, ARs at the limit
+     - the most reads a port had outstanding, and the AR handshakes that
+       brought it to ``MAX_READS``
+
+The count of runs behind reads over the whole of ``random`` does not show a
+drain. Runs of eight occur at the reset watermarks as well, where the queue
+never reaches ``WR_HIGH`` (see the results below), because reads that wait
+in their port leave the queue to the writes.
+
 Memory and run time
 -------------------
 
@@ -918,6 +981,49 @@ sample even there.
 The following are open:
 
 - the netlists are not of the release RTL (see above);
-- at ``GLS_SIZES`` the scoreboard still takes the package's 64 reads per
-  port, and the reset ``WR_HIGH`` of 32 is never reached in a 16-entry queue,
-  so these runs do not exercise the write drain.
+- the netlist runs above were made before the bench scaled the watermarks
+  and checked the read limit at these sizes, so they do not exercise the
+  write drain or the limit of 16 reads. The netlist bench now builds with
+  both, and has not been built or run since.
+
+The runs below are of ``random`` on the RTL at ``GLS_SIZES``
+(``make gls-rtl``, and ``make gls-rtl-<variant>-random-2
+GLS_TESTS=random:2`` for seed 2). Every run passed, with every R beat
+compared. The probe rows are the same seeds run with ``+reset_watermarks``,
+where the drain phase must fail and did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Drain phase: longest WR run behind reads (WR while a read waited, of 12)
+     - Whole run: WR, WR while a read waited, runs of 8 behind reads, channel 0 / 1
+     - Peak reads per port, ARs at the limit of 16
+   * - P4 seed 1
+     - 8 (10)
+     - 12,341, 10,291, 671 / 13,174, 11,126, 749
+     - 16 on every port, 4, 4, 3, 5
+   * - P4 seed 2
+     - 9 (10)
+     - 12,716, 10,464, 645 / 13,612, 11,328, 740
+     - 16 on every port, 4, 3, 4, 3
+   * - P3RT seed 1
+     - 9 (12)
+     - 7,731, 5,683, 371 / 7,899, 5,851, 400
+     - 16 on every port, 3, 3, 6
+   * - P3RT seed 2
+     - 10 (12)
+     - 6,915, 4,867, 312 / 7,431, 5,383, 364
+     - 16 on every port, 5, 6, 7
+   * - P4 seeds 1 and 2, ``+reset_watermarks``
+     - 3 (8) and 4 (6), failed as required
+     - runs of 8: 525 / 612 and 496 / 568
+     - not compared
+   * - P3RT seeds 1 and 2, ``+reset_watermarks``
+     - 3 (8) and 5 (8), failed as required
+     - runs of 8: 148 / 167 and 181 / 151
+     - not compared
+
+Seed 1 took 74 s on either variant. The limit check of the scoreboard found
+no port above 16 reads in these runs. It has not been shown to fail, because
+that needs a design that accepts a seventeenth read.

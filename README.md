@@ -238,9 +238,11 @@ yet built, with its reason.
   on the release RTL. The Verilator bench takes each cell as its Liberty
   function, because with the PDK's cell models Verilator's front end ran
   out of memory after 65 minutes (peak 9.8 GB); it now builds in 12 to 23
-  minutes at 3.2 to 3.9 GB. At these sizes the scoreboard still takes the
-  package's limit of 64 reads per port, and the reset WR_HIGH of 32 is never
-  reached in a 16-entry queue, so the write drain is not exercised there.
+  minutes at 3.2 to 3.9 GB. The netlist runs were made before the bench
+  scaled the watermarks to the 16-entry queue and checked the limit of 16
+  reads per port, so they do not exercise the write drain or that limit.
+  `make gls-rtl` does, on the RTL at the same sizes (see
+  [doc/verification.rst](doc/verification.rst)).
 - The settle allowance after the clock change (3 cycles) has no margin: a
   probe with every allowance at zero filled the after window exactly in one
   case. `a_after_within_budget` checks it in every test.
