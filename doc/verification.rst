@@ -1024,6 +1024,10 @@ where the drain phase must fail and did.
      - runs of 8: 148 / 167 and 181 / 151
      - not compared
 
-Seed 1 took 74 s on either variant. The limit check of the scoreboard found
+Seed 1 took 74 s on either variant. At full sizes ``random`` passed seeds 1
+to 4 on both variants (``make top-random``, ``make top-p3rt-random``). Its
+drain phase gave a run of 26 WRs in every one of those runs, where
+``WR_HIGH - WR_LOW`` is 24, and every port reached 64 reads, neither of which
+is checked at full sizes. The limit check of the scoreboard found
 no port above 16 reads in these runs. It has not been shown to fail, because
 that needs a design that accepts a seventeenth read.

@@ -206,11 +206,13 @@ class fy_test_random extends fy_test;
     drain_run = env.longest_run_since[0];
     fy_tb_log::info("random", $sformatf(
                     "drain phase: %0d of %0d WR on ch0 while a read waited, longest run %0d",
-                    env.wr_behind_reads[0] - behind_before, env.wr_issued[0] - wr_before,
-                    drain_run));
+                    env.wr_behind_reads[0] - behind_before,
+                    env.wr_issued[0] - wr_before,
+                    drain_run
+                    ));
     for (int port = 1; port < env.num_ports; port++) begin
       env.master[port].r_ready_pct = ready_pct[port];
-      env.master[port].ar_gap_pct = gap_pct[port];
+      env.master[port].ar_gap_pct  = gap_pct[port];
     end
   endtask
 
@@ -256,7 +258,9 @@ class fy_test_random extends fy_test;
     if (drain_run < env.wr_high - env.wr_low) begin
       fy_tb_log::error("random", $sformatf(
                        "drain phase: longest WR run behind reads %0d, expected at least WR_HIGH - WR_LOW = %0d",
-                       drain_run, env.wr_high - env.wr_low));
+                       drain_run,
+                       env.wr_high - env.wr_low
+                       ));
     end
     if (env.total_at_read_limit() == 0) begin
       fy_tb_log::error("random", $sformatf(
