@@ -380,6 +380,27 @@ class fy_device;
     return store.exists(addr) ? store[addr] : fill_pattern(addr);
   endfunction
 
+  // BACKDOOR
+  // Stored bytes of one burst location, and whether any WR has reached it
+  // since the last INIT.
+  function logic [255:0] backdoor_read(logic [BG_W-1:0] bg, logic [BA_W-1:0] bank,
+                                       logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
+                                       output bit written);
+    dram_addr_t addr;
+    addr.bg = bg;
+    addr.bank = bank;
+    addr.row = row;
+    addr.col = col;
+    written = store.exists(addr);
+    return peek(addr);
+  endfunction
+
+  // Every written location whose stored bytes equal data.
+  function void backdoor_find(logic [255:0] data, output dram_addr_t found[$]);
+    found.delete();
+    foreach (store[addr]) if (store[addr] === data) found.push_back(addr);
+  endfunction
+
   // UTILIZATION
   // Column commands per cycle over cycles from_cycle to to_cycle - 1.
   function real utilization(longint from_cycle, longint to_cycle);
