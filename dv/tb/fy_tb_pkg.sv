@@ -24,5 +24,6 @@ package fy_tb_pkg;
   `include "fy_tests_stress.svh"
   `include "fy_tests_refresh.svh"
   `include "fy_tests_regs.svh"
+  `include "fy_tests_map.svh"
   `include "fy_tests_spec.svh"
 endpackage
