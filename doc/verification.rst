@@ -69,6 +69,10 @@ Units
    * - Map and queue: bank-group and bank XOR hash, 48-entry queue per channel
      - mapq lines and branches
      - ``unit-mapq`` (``full``, ``reuse``, ``random``), ``top-stress``
+   * - Map: channel, bank group, bank, row and column of every 32-byte
+       block at the PHY, with ``CTRL.HASH_EN`` clear and set
+     - mapq and port lines and branches
+     - ``top-addr-map``, ``top-p3rt-addr-map``
    * - Map and queue: same-address hazard tracking
      - ``fy_mapq_urgency.c_urgency_inherited``
      - ``unit-mapq`` (``urgency``), ``top-hazard``, ``top-overlap``,
@@ -305,6 +309,18 @@ eight were owed between the request and SRE.
 ``top-apb-reset-switch`` also asserts ``presetn_i`` just after a CMD write.
 The switch may then be dropped or run to its end, so that round checks only
 that STATUS, the clock and the device models agree on one outcome.
+
+``top-addr-map`` checks where the data lands, which the data checks of the
+other tests cannot see, because the device models store a block wherever the
+PHY commands put it. It writes unique data to block zero and a random block,
+each with every address bit from 5 to 31 flipped alone, and to random bursts,
+reads it all back through other ports, and then reads the device models by
+backdoor. Every block must sit with its bytes at the channel, bank group,
+bank, row and column that the bench's reference of the address map gives,
+and no other written location of either channel may hold its data. It runs
+with ``HASH_EN`` clear and then set, changed once no request is left in the
+block.
+
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
 writes, so the ordering rule cannot pass unexercised.
