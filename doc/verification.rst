@@ -321,6 +321,12 @@ and no other written location of either channel may hold its data. It runs
 with ``HASH_EN`` clear and then set, changed once no request is left in the
 block.
 
+We planted three deliberate test bugs in a copy of the bench, each alone:
+the reference's channel taken from bit 9, the ``row[5:4]`` term left out of
+its bank hash, and a device model that also stores every write to column 0
+at column 63 of its row. Seed 1 of ``top-addr-map`` failed on each, with 96
+and 50 blocks away from the reference location and 48 blocks held twice.
+
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
 writes, so the ordering rule cannot pass unexercised.
