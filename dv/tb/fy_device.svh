@@ -387,11 +387,11 @@ class fy_device;
                                        logic [ROW_W-1:0] row, logic [COL_W-1:0] col,
                                        output bit written);
     dram_addr_t addr;
-    addr.bg = bg;
+    addr.bg   = bg;
     addr.bank = bank;
-    addr.row = row;
-    addr.col = col;
-    written = store.exists(addr);
+    addr.row  = row;
+    addr.col  = col;
+    written   = store.exists(addr);
     return peek(addr);
   endfunction
 

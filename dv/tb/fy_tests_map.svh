@@ -127,9 +127,13 @@ class fy_test_addr_map extends fy_test;
       bursts.push_back(txn);
       for (int k = 0; k < beats; k++) void'(add_block(start + AXI_ADDR_W'(k * BURST_BYTES)));
     end
-    fy_tb_log::info("addr-map", $sformatf("HASH_EN %0b: %0d blocks, %0d of them in %0d bursts", hash,
-                                          blocks.size(), blocks.size() - first_burst_block,
-                                          bursts.size()));
+    fy_tb_log::info("addr-map", $sformatf(
+                    "HASH_EN %0b: %0d blocks, %0d of them in %0d bursts",
+                    hash,
+                    blocks.size(),
+                    blocks.size() - first_burst_block,
+                    bursts.size()
+                    ));
 
     // Writes
     writes_before = write_count();
@@ -156,8 +160,12 @@ class fy_test_addr_map extends fy_test;
     while (write_count() - writes_before < blocks.size() && $time - started < WriteLimit) #100ns;
     #200ns;
     if (write_count() - writes_before != blocks.size()) begin
-      fy_tb_log::error("addr-map", $sformatf("HASH_EN %0b: %0d WR at the PHY for %0d blocks",
-                                             hash, write_count() - writes_before, blocks.size()));
+      fy_tb_log::error("addr-map", $sformatf(
+                       "HASH_EN %0b: %0d WR at the PHY for %0d blocks",
+                       hash,
+                       write_count() - writes_before,
+                       blocks.size()
+                       ));
     end
     check_placement(hash);
   endtask
@@ -185,10 +193,15 @@ class fy_test_addr_map extends fy_test;
       if (!written || stored !== block_data[k]) begin
         misplaced++;
         fy_tb_log::error("addr-map", $sformatf(
-                         "HASH_EN %0b block %08h: expected at %s, %0s; data found at:%s", hash,
-                         blocks[k], fy_map_describe(want.channel, want.dram),
+                         "HASH_EN %0b block %08h: expected at %s, %0s; data found at:%s",
+                         hash,
+                         blocks[k],
+                         fy_map_describe(
+                             want.channel, want.dram
+                         ),
                          written ? "which holds other bytes" : "which was never written",
-                         (seen == "") ? " nowhere" : seen));
+                         (seen == "") ? " nowhere" : seen
+                         ));
       end else begin
         placed++;
       end
@@ -196,7 +209,14 @@ class fy_test_addr_map extends fy_test;
         duplicated++;
         fy_tb_log::error("addr-map", $sformatf(
                          "HASH_EN %0b block %08h: data at %0d locations:%s, expected only %s",
-                         hash, blocks[k], copies, seen, fy_map_describe(want.channel, want.dram)));
+                         hash,
+                         blocks[k],
+                         copies,
+                         seen,
+                         fy_map_describe(
+                             want.channel, want.dram
+                         )
+                         ));
       end
     end
   endfunction
@@ -213,14 +233,15 @@ class fy_test_addr_map extends fy_test;
     env.set_ctrl(env.ctrl_value | CTRL_HASH_EN);
     env.reg_read(REG_CTRL, value);
     if (value !== env.ctrl_value) begin
-      fy_tb_log::error("addr-map", $sformatf("CTRL reads %08h after writing %08h", value,
-                                             env.ctrl_value));
+      fy_tb_log::error("addr-map", $sformatf(
+                       "CTRL reads %08h after writing %08h", value, env.ctrl_value));
     end
     #2us;
     run_round(1);
 
-    $display("%0t FIGURE addr-map: %0d blocks at the reference location with HASH_EN 0, %0d with HASH_EN 1, %0d misplaced, %0d with more than one copy",
-             $time, first_round, placed - first_round, misplaced, duplicated);
+    $display(
+        "%0t FIGURE addr-map: %0d blocks at the reference location with HASH_EN 0, %0d with HASH_EN 1, %0d misplaced, %0d with more than one copy",
+        $time, first_round, placed - first_round, misplaced, duplicated);
     if (first_round == 0 || placed == first_round) begin
       fy_tb_log::error("addr-map", "a round placed no block");
     end
