@@ -313,9 +313,9 @@ that STATUS, the clock and the device models agree on one outcome.
 ``top-addr-map`` checks where the data lands, which the data checks of the
 other tests cannot see, because the device models store a block wherever the
 PHY commands put it. It writes unique data to block zero and a random block,
-each with every address bit from 5 to 31 flipped alone, and to random bursts,
-reads it all back through other ports, and then reads the device models by
-backdoor. Every block must sit with its bytes at the channel, bank group,
+each with every address bit from 5 to 31 flipped alone, and to random bursts.
+It reads it all back through every port in turn and then reads the device
+models by backdoor. Every block must sit with its bytes at the channel, bank group,
 bank, row and column that the bench's reference of the address map gives,
 and no other written location of either channel may hold its data. It runs
 with ``HASH_EN`` clear and then set, changed once no request is left in the

@@ -37,7 +37,7 @@ endfunction
 // writes unique data to a set of blocks through every port that can write:
 // block zero and a random block, each with every address bit from 5 to 31
 // flipped alone, and random INCR bursts of one to four beats. Every block is
-// read back through another port, where the reference model checks its
+// read back, by every port in turn, and the reference model checks its
 // data. The device models are then read by backdoor: every written block
 // must sit, with its bytes, exactly at the channel, bank group, bank, row and
 // column of the reference map, and no other written location of either
@@ -148,7 +148,7 @@ class fy_test_addr_map extends fy_test;
     end
     env.wait_all_idle();
 
-    // Reads through another port
+    // Reads by every port in turn
     foreach (blocks[k]) begin
       port = (k + 1) % env.num_ports;
       env.read_block(port, blocks[k], txn, AXI_ID_W'(k % 16), 0);
