@@ -71,6 +71,10 @@ Units
    * - Map and queue: bank-group and bank XOR hash, 48-entry queue per channel
      - mapq lines and branches
      - ``unit-mapq`` (``full``, ``reuse``, ``random``), ``top-stress``
+   * - Map: channel, bank group, bank, row and column of every 32-byte
+       block at the PHY, with ``CTRL.HASH_EN`` clear and set
+     - mapq and port lines and branches
+     - ``top-addr-map``, ``top-p3rt-addr-map``
    * - Map and queue: same-address hazard tracking
      - ``fy_mapq_urgency.c_urgency_inherited``
      - ``unit-mapq`` (``urgency``), ``top-hazard``, ``top-overlap``,
@@ -307,6 +311,24 @@ eight were owed between the request and SRE.
 ``top-apb-reset-switch`` also asserts ``presetn_i`` just after a CMD write.
 The switch may then be dropped or run to its end, so that round checks only
 that STATUS, the clock and the device models agree on one outcome.
+
+``top-addr-map`` checks where the data lands, which the data checks of the
+other tests cannot see, because the device models store a block wherever the
+PHY commands put it. It writes unique data to block zero and a random block,
+each with every address bit from 5 to 31 flipped alone, and to random bursts.
+It reads it all back through every port in turn and then reads the device
+models by backdoor. Every block must sit with its bytes at the channel, bank group,
+bank, row and column that the bench's reference of the address map gives,
+and no other written location of either channel may hold its data. It runs
+with ``HASH_EN`` clear and then set, changed once no request is left in the
+block.
+
+We planted three deliberate test bugs in a copy of the bench, each alone:
+the reference's channel taken from bit 9, the ``row[5:4]`` term left out of
+its bank hash, and a device model that also stores every write to column 0
+at column 63 of its row. Seed 1 of ``top-addr-map`` failed on each, with 96
+and 50 blocks away from the reference location and 48 blocks held twice.
+
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
 writes, so the ordering rule cannot pass unexercised.
