@@ -25,4 +25,5 @@ package fy_tb_pkg;
   `include "fy_tests_refresh.svh"
   `include "fy_tests_regs.svh"
   `include "fy_tests_spec.svh"
+  `include "fy_tests_spec2.svh"
 endpackage

@@ -883,6 +883,6 @@ function automatic fy_test fy_make_spec_test(string name, fy_tb_env env);
       same_id_reads = new(env);
       return same_id_reads;
     end
-    default: return null;
+    default: return fy_make_spec2_test(name, env);
   endcase
 endfunction
