@@ -77,6 +77,20 @@ Units
      - ``fy_sched_pick.c_cap_block``, ``c_second_hit_used``,
        ``c_col_back_to_back_bank``
      - ``unit-sched`` (``rowfight``, ``seq``), ``top-perf-seq``
+   * - Scheduler: at the PHY, a miss of port 1 that meets a stream of row
+       hits of port 0 gets its bank after at most HIT_CAP + 8 hits from its
+       AR handshake, and after more than 16 when port 0 has HIT_CAP 63
+     - sched lines and branches
+     - ``top-hit-cap``
+   * - Scheduler: at the PHY, a bank left idle is closed from two cycles
+       before to eight cycles after IDLE_CLOSE has passed since its column
+       command, and kept open for 400 cycles with IDLE_CLOSE at zero
+     - sched lines and branches
+     - ``top-idle-close``
+   * - QoS: a QOS_RATE raised under saturating traffic gives the port at
+       least 0.95 of its new share in every window after the change
+     - qos lines and branches
+     - ``top-qos-change``
    * - Scheduler: bank state machines and the timing counters (tRCD, tRP,
        tRAS, tRRD, tFAW, tCCD_S/L, tWTR, tRTW)
      - sched lines and branches
@@ -143,6 +157,16 @@ Units
      - ``unit-rdret`` (``window``, ``window1``, ``window_floor``),
        ``unit-fsw`` (``step_floor_events``), ``top-errors``,
        ``top-p3rt-errors``
+   * - Read return and registers: STATUS.ERR_AT_FLOOR cleared once the
+       windows hold no more errors than the threshold, and ERR_TOTAL and
+       STATUS.SWITCH_REFUSED cleared by a controller reset
+     - rdret, fsw and regs lines and branches
+     - ``top-err-floor``
+   * - Registers: irq_o the OR of the enabled INT_STATUS bits under random
+       INT_ENABLE values, every bit raised by its own event, and W1C
+       clearing exactly the bits written with 1
+     - regs lines and branches
+     - ``top-int-irq``
    * - Registers: APB4 file, timing tables shadowed per set point
      - regs lines and branches
      - ``unit-regs``, ``top-apb-errors``, ``top-stress``
@@ -308,6 +332,21 @@ that STATUS, the clock and the device models agree on one outcome.
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
 writes, so the ordering rule cannot pass unexercised.
+
+``top-hit-cap`` counts the hits from the AR handshake of the miss, because
+the cycle of its admission cannot be seen at the ports, and allows 16 cycles
+for the crossing and admission at one hit per tCCD_L. That allowance is
+assumed (``top-lone-read`` assumes 32 cycles). On seeds 1 to 3 it saw 5 to 9
+hits after the miss at HIT_CAP 1 to 4, with 9 at HIT_CAP 1 exactly on the
+bound, and 23 to 46 at HIT_CAP 63. The count hardly changes from HIT_CAP 1
+to 4, so the check tells a missing cap from a working one but not a cap
+that is off by a few hits.
+
+``top-idle-close`` saw every close of an idle bank exactly one cycle after
+IDLE_CLOSE had passed since its column command, on seeds 1 to 3.
+``top-int-irq`` does not reach an event that meets the W1C clear of its own
+bit, because the ``pclk_i`` cycle in which an event arrives cannot be seen
+at the ports, so that rule of ``INT_STATUS`` has no top-level test.
 
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the
