@@ -347,6 +347,10 @@ IDLE_CLOSE had passed since its column command, on seeds 1 to 3.
 ``top-int-irq`` does not reach an event that meets the W1C clear of its own
 bit, because the ``pclk_i`` cycle in which an event arrives cannot be seen
 at the ports, so that rule of ``INT_STATUS`` has no top-level test.
+``top-qos-change`` gave port 3 between 2,134 and 2,152 admissions per
+window at QOS_RATE 0x0010 on seeds 1 to 3, because a port over budget takes
+the slots that no port within budget uses. That is 0.86 of the share at
+0x0040, so the test tells the new rate from the old one by about 9%.
 
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the
