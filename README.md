@@ -123,6 +123,7 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
+| Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.6% (worst of three windows) | `make top-qos-change` |
 | Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
@@ -268,6 +269,12 @@ yet built, with its reason.
 - The scheduler registers the refresh requests, so an urgent refresh has
   tREFIpb minus one cycle to be served, and no refresh is served in the
   first cycle of a refresh hold.
+- `make top-hit-cap` counts row hits from the AR handshake of the waiting
+  miss and allows 8 hits for its crossing and admission, so it tells a
+  missing HIT_CAP from a working one but not a cap off by a few hits. The
+  rule that an event meeting the W1C clear of its `INT_STATUS` bit leaves
+  the bit set has no top-level test, because the `pclk_i` cycle of the
+  event cannot be seen at the ports.
 - The reference model's whole-request check of a read stops at 64
   candidate writes per block and then fails the test as undecided. At ten
   times the normal length `top-overlap` (seed 42, 3,000 transactions) met
