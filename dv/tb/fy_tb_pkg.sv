@@ -27,4 +27,5 @@ package fy_tb_pkg;
   `include "fy_tests_map.svh"
   `include "fy_tests_spec.svh"
   `include "fy_tests_isolation.svh"
+  `include "fy_tests_spec2.svh"
 endpackage

@@ -256,6 +256,6 @@ function automatic fy_test fy_make_map_test(string name, fy_tb_env env);
       addr_map = new(env);
       return addr_map;
     end
-    default: return null;
+    default: return fy_make_spec2_test(name, env);
   endcase
 endfunction
