@@ -33,7 +33,7 @@
 #define FY_CTRL_REFRESH_EN (1u << 4)
 #define FY_CTRL_INIT_EN (1u << 5)
 #define FY_CTRL_BOOT_SP_SHIFT 8u
-#define FY_CTRL_BOOT_SP_MASK (0x3u << FY_CTRL_BOOT_SP_SHIFT)
+#define FY_CTRL_BOOT_SP_MASK (0x3u << FY_CTRL_BOOT_SP_SHIFT) /* 0 to 2 */
 
 /* STATUS */
 #define FY_STATUS_CUR_SP_MASK 0x3u

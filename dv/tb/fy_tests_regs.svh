@@ -270,7 +270,13 @@ class fy_test_reg_map extends fy_test;
 
   // GLOBAL REGISTERS
   task global_fields();
-    accept(REG_CTRL, 32'hFFFF_FFDF, 32'h0000_031F);
+    // INIT_EN stays clear. BOOT_SP 3 names no set point and is refused, so
+    // each BOOT_SP bit is set beside every other field in turn.
+    refuse(REG_CTRL, 32'hFFFF_FFDF, "BOOT_SP 3");
+    accept(REG_CTRL, 32'hFFFF_FEDF, 32'h0000_021F);
+    refuse(REG_CTRL, 32'h0000_0300, "BOOT_SP 3 in byte 1", 4'h2);
+    accept(REG_CTRL, 32'hFFFF_FDDF, 32'h0000_011F);
+    refuse(REG_CTRL, 32'h0000_FF00, "byte 1 all ones", 4'h2);
     accept(REG_CTRL, '0, '0);
     accept(REG_CTRL, reset_value[REG_CTRL], reset_value[REG_CTRL]);
 

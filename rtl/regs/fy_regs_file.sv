@@ -234,7 +234,15 @@ module fy_regs_file
       || ((LevelW'(drain_min_new) + LevelW'(wr_low_new)) > LevelW'(wr_high_new))
       || (drain_cycles_new == '0));
 
-  assign range_refused = settle_refused || xsr_refused || entry_refused || watermark_refused;
+  // BOOT SET POINT
+  // Only SP0 to SP2 have a table, so BOOT_SP 3 is refused like a switch to it.
+  logic boot_sp_refused;
+
+  assign boot_sp_refused = hit_ctrl && (word == WORD_ADDR_W'(W_CTRL))
+      && (merged[9:8] >= SP_W'(NUM_SP));
+
+  assign range_refused = settle_refused || xsr_refused || entry_refused || watermark_refused
+      || boot_sp_refused;
 
   always_comb begin
     for (int unsigned b = 0; b < REG_W / 8; b++) begin
@@ -570,6 +578,8 @@ module fy_regs_file
   `FY_ASSERT(a_refused_watermark_kept, write && watermark_refused |=> $stable(watermark_fields),
              pclk_i, rst_ni)
   `FY_ASSERT(a_watermark_legal, watermark_legal, pclk_i, rst_ni)
+  `FY_ASSERT(a_refused_ctrl_kept, write && boot_sp_refused |=> $stable(cfg_q), pclk_i, rst_ni)
+  `FY_ASSERT(a_boot_sp_legal, 32'(cfg_q.boot_sp) < NUM_SP, pclk_i, rst_ni)
   `FY_ASSERT(a_refused_cmd_flagged, write && cmd_refused |=> int_status_q[INT_CMD_REFUSED], pclk_i,
              rst_ni)
 

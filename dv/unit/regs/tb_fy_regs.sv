@@ -467,7 +467,7 @@ module tb_fy_regs;
     penable = 1'b0;
   endtask
 
-  // Range rules of the registers: SETTLE from -8 to +6, tXSR + 3 (on a tXSR
+  // Range rules of the registers: BOOT_SP from 0 to 2, SETTLE from -8 to +6, tXSR + 3 (on a tXSR
   // or tREFIpb write) and W + tRP + 3 (on any write) at most seven times
   // tREFIpb in each timing table after the write, where W is the longest of
   // tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP and a wait of 0 is
@@ -502,6 +502,7 @@ module tb_fy_regs;
     mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     if (!model.exists(addr)) return 1'b0;
     after = (model[addr] & ~mask) | (data & mask & rw_mask(addr));
+    if (addr == 32'h000) return after[9:8] == 2'd3;
     if (addr == 32'h020) begin
       settle = int'($signed(after[4:0]));
       return settle > 6 || settle < -8;
@@ -918,6 +919,44 @@ module tb_fy_regs;
     wait_copied();
     check_cclk_view();
     apb_write(32'h014, 32'h4008_0820);
+  endtask
+
+  // BOOT_SP 3 names no table. The write is refused whole, so the other CTRL
+  // fields it carries are kept too, and no control copy goes to cclk.
+  task automatic test_boot_sp_rule();
+    logic [31:0] data;
+    bit          err;
+    int unsigned refusals;
+    int unsigned copies;
+    apb_write(32'h00C, 32'h1F);
+    apb_write(32'h000, 32'h0000_0115);
+    wait_copied();
+    refusals = range_refusals;
+    copies   = cfg_changes;
+    rule_case(32'h000, 32'h0000_0300, 4'hF, 1'b1, "BOOT_SP 3");
+    rule_case(32'h000, 32'h0000_032A, 4'hF, 1'b1, "BOOT_SP 3 with the other fields changed");
+    rule_case(32'h000, 32'h0000_0300, 4'h2, 1'b1, "BOOT_SP lane 1 at 3");
+    rule_case(32'h000, 32'h0000_FF00, 4'h2, 1'b1, "lane 1 all ones");
+    rule_case(32'h000, 32'hFFFF_FFFF, 4'hF, 1'b1, "all ones");
+    check(range_refusals - refusals == 5, $sformatf(
+          "%0d BOOT_SP refusals seen, expected 5", range_refusals - refusals));
+    apb_read(32'h00C, data, err);
+    check(!data[3], "CMD_REFUSED set by a refused CTRL write");
+    wait_copied();
+    check(cfg_changes == copies, "a refused CTRL write reached the cclk copy");
+    check_cclk_view();
+
+    rule_case(32'h000, 32'h0000_032A, 4'h1, 1'b0, "lane 0 only beside a BOOT_SP of 3");
+    rule_case(32'h000, 32'h0000_0200, 4'h2, 1'b0, "BOOT_SP lane 1 at 2");
+    rule_case(32'h000, 32'h0000_0011, 4'hF, 1'b0, "BOOT_SP 0");
+    rule_case(32'h000, 32'h0000_0111, 4'hF, 1'b0, "BOOT_SP 1");
+    rule_case(32'h000, 32'h0000_0211, 4'hF, 1'b0, "BOOT_SP 2");
+    check(range_refusals - refusals == 5, "a CTRL write with BOOT_SP below 3 refused");
+    wait_copied();
+    check_cclk_view();
+    check(cfg.boot_sp == SP2, "cclk copy of BOOT_SP differs");
+    apb_write(32'h000, 32'h0000_0010);
+    wait_copied();
   endtask
 
   task automatic test_tables();
@@ -1458,6 +1497,8 @@ module tb_fy_regs;
     test_range_checks();
     $display("%0t: test_watermark_rules", $time);
     test_watermark_rules();
+    $display("%0t: test_boot_sp_rule", $time);
+    test_boot_sp_rule();
     $display("%0t: test_tables", $time);
     test_tables();
     $display("%0t: test_interrupts", $time);
