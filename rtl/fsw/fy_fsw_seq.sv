@@ -372,11 +372,12 @@ module fy_fsw_seq
       // The clock generator may stop cclk after its acknowledge and runs it
       // again while wake_o is high, so the request is lowered at once.
       // STATUS and pending events must reach pclk before the stop, because
-      // their copies need cclk edges. While a port reset or the status copy
-      // holds the stop back, an exit reason ends the wait, since the stop
-      // handshake may not start for a long time.
+      // their copies need cclk edges. An exit reason that is present before
+      // the request rises ends self-refresh with no stop. An exit command
+      // taken during the entry is held only here in cclk and does not keep
+      // wake_o high, so a stop would keep it waiting for an unrelated wake.
       S_SR_STOP: begin
-        if (!clk_req_o && stop_held && sr_leave) begin
+        if (!clk_req_o && sr_leave) begin
           sr_exit_d = 1'b0;
           state_d   = S_SRX;
         end else if (!clk_req_o && clk_released && !stop_held) begin

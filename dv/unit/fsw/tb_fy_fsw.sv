@@ -1512,6 +1512,89 @@ module tb_fy_fsw;
     status_model = 1'b0;
   endtask
 
+  // COMMANDS DURING THE SELF-REFRESH ENTRY
+  // From the entry being taken until its SRX, the sequencer counts as in
+  // self-refresh: an entry command is refused and an exit command is taken.
+  // The exit follows the SRE with no clock stop request, even with the status
+  // copy never busy, because nothing but the command would wake cclk. One
+  // channel queue stays busy to hold the entry in its quiet wait.
+  bit stop_asked = 1'b0;
+
+  always @(posedge cclk) if (rst_n && clk_req && clk_stop) stop_asked <= 1'b1;
+
+  task automatic test_sr_entry_window();
+    int unsigned stops;
+    int unsigned refused;
+    bit          exited;
+    int unsigned waited;
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+      #1;
+      ports_idle = 1'b1;
+      q_empty[1] = 1'b0;
+      stop_asked = 1'b0;
+      stops      = clk_stops;
+      refused    = refused_count;
+      send_cmd(SW_SR_ENTER, 0);
+      `WAIT_FOR("self-refresh entry", admit_stop === 1'b1)
+      wait_cycles($urandom_range(20, 2));
+      check(!sr_state, $sformatf("round %0d: SRE before the queue emptied", round));
+      if (round[0]) begin
+        send_cmd(SW_SR_ENTER, 0);
+        wait_cycles(2);
+        check(refused_count == refused + 1, $sformatf(
+              "round %0d: entry command in the entry not refused", round));
+      end
+      if (round < 2) send_cmd(SW_SR_EXIT, 0);
+      #1;
+      q_empty[1] = 1'b1;
+      // The quiet wait ends at the next edge, and the SRE needs the settle,
+      // PREAB and SRE steps after it, so this exit still lands before the SRE.
+      if (round >= 2) begin
+        wait_cycles(round - 2);
+        send_cmd(SW_SR_EXIT, 0);
+        check(!sr_state, $sformatf("round %0d: SRE before the late exit command", round));
+      end
+      // Polled in time, because a clock stop would leave no edge to count
+      waited = 0;
+      while (admit_stop !== 1'b0 && waited < StepTimeout) begin
+        #(12_500);
+        waited++;
+      end
+      exited = (admit_stop === 1'b0) && (sr_state === 1'b0);
+      check(exited, $sformatf("round %0d: exit command taken in the entry not carried out",
+                              round));
+      check(!stop_asked && clk_stops == stops, $sformatf(
+            "round %0d: clock stop asked for with an exit command waiting", round));
+      check(refused_count == refused + round[0], $sformatf(
+            "round %0d: %0d commands refused, expected %0d", round, refused_count - refused,
+            round[0]));
+      if (!exited) begin
+        #1;
+        bench_wake = 1'b1;
+        `WAIT_FOR("admission", admit_stop === 1'b0)
+        #1;
+        bench_wake = 1'b0;
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        expect_cmd(c, CMD_PREAB, $sformatf("entry window %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRE, $sformatf("entry window %0d ch%0d", round, c));
+        expect_cmd(c, CMD_SRX, $sformatf("entry window %0d ch%0d", round, c));
+        check(issued[c].size() == 0, $sformatf("entry window %0d ch%0d: extra commands", round, c));
+      end
+
+      // Once the SRX is issued, an exit is refused again
+      refused = refused_count;
+      send_cmd(SW_SR_EXIT, 0);
+      wait_cycles(2);
+      check(refused_count == refused + 1, $sformatf(
+            "round %0d: exit command after the exit not refused", round));
+      #1;
+      ports_idle = 1'b0;
+      wait_cycles($urandom_range(20, 1));
+    end
+  endtask
+
   // SWITCH AFTER A SOFTWARE SELF-REFRESH
   task automatic check_switch_handshakes(input string what);
     int unsigned stops;
@@ -1836,6 +1919,10 @@ module tb_fy_fsw;
       "sr_status_hold": begin
         run_init($urandom_range(2));
         test_sr_status_hold();
+      end
+      "sr_entry_window": begin
+        run_init($urandom_range(2));
+        test_sr_entry_window();
       end
       "pd_race": begin
         run_init($urandom_range(2));
