@@ -624,6 +624,24 @@ with SRX on ``CMD`` (self-refresh exit), on port activity, on a step-down or
 on a switch command. Admission then opens, and no command follows the SRX
 within tXSR.
 
+A self-refresh entry is taken when the sequencer starts it, which is the
+cycle in which admission stops. From then until its SRX has been issued, a
+command counts as written in self-refresh:
+
+- a self-refresh entry is refused.
+- a self-refresh exit is accepted, except while the SRX is being issued,
+  when it is refused and self-refresh ends anyway. An exit accepted before
+  the SRE does not cancel the entry. The SRE is issued and the SRX follows
+  it at once, with no clock stop, so ``STATUS.SELF_REFRESH`` reads 1 briefly
+  or not at all.
+- a switch is accepted and served after the SRX.
+
+Before the entry is taken, an accepted entry command waits to be served (for
+example behind a running switch), and every command written in that time is
+refused. Once the SRX has been issued, an entry is accepted and an exit is
+refused again. An exit written after ``STATUS.SELF_REFRESH`` reads 1 is
+therefore accepted unless self-refresh is already ending or over.
+
 When ``cclk_i`` runs again in self-refresh only because a port reset is
 pending, the block completes the clock stop handshake and stays in
 self-refresh until the reset handshake of that port is over. It then asks
@@ -917,9 +935,10 @@ read-only fields are ignored, and bits that no field holds read as zero and
 ignore writes, all without ``PSLVERR``. A write to the timing or MRW table of
 a set point is refused with ``PSLVERR`` while that table is locked by a switch
 or initialization, or when it belongs to the active set point after
-``STATUS.INIT_DONE``. Four more writes are refused with ``PSLVERR`` and leave
+``STATUS.INIT_DONE``. Five more writes are refused with ``PSLVERR`` and leave
 every register as it was:
 
+- a ``CTRL`` write with BOOT_SP 3, because only SP0 to SP2 exist.
 - a ``REFCFG`` write with SETTLE outside -8 to +6 (7 to 23 as written).
 - a write to tXSR or tREFIpb of a timing table after which that table has
   tXSR + 3 greater than 7 times tREFIpb, with a tXSR of 0 taken as 1. A
@@ -937,8 +956,9 @@ every register as it was:
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
 a command that the sequencer drops: a switch or self-refresh entry before
 ``STATUS.INIT_DONE``, a command while another waits to be served, a
-self-refresh entry in self-refresh, a self-refresh exit outside self-refresh,
-and a switch to SP 3. A ``CMD`` write with OP 0 or with ``PSTRB[0]`` low is
+self-refresh entry in self-refresh, a self-refresh exit outside self-refresh
+or while its SRX is being issued, and a switch to SP 3. The window in which a
+command counts as written in self-refresh is given under Power states. A ``CMD`` write with OP 0 or with ``PSTRB[0]`` low is
 ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
 
 .. list-table::
@@ -953,7 +973,7 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - RW
      - [0] ADMIT_EN (0), [1] HASH_EN (0), [2] DRAIN_MODE (0), [3]
        AUTO_STEP_DOWN (0), [4] REFRESH_EN (1), [5] INIT_EN (0), [9:8] BOOT_SP
-       (0)
+       (0). Refused with ``PSLVERR`` with BOOT_SP 3
    * - 0x004
      - STATUS
      - RO

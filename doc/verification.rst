@@ -174,6 +174,10 @@ Errors and refused commands
        rule, with every byte-strobe case
      - regs lines and branches
      - ``unit-regs``
+   * - APB errors: a ``CTRL`` write with BOOT_SP 3, whole or in byte 1 alone
+     - regs lines and branches, ``a_refused_ctrl_kept``
+     - ``unit-regs`` (``test_boot_sp_rule``), ``top-reg-map``,
+       ``top-p3rt-reg-map``
    * - APB errors: a timing write that breaks the tXSR rule or the
        self-refresh entry rule
      - regs lines and branches, ``a_self_refresh_within_bound``
@@ -184,6 +188,11 @@ Errors and refused commands
      - regs lines and branches
      - ``top-apb-errors``, ``top-p3rt-apb-errors`` (``INT_STATUS.CMD_REFUSED``
        after every refused write), ``top-reg-map-cmd-pending``
+   * - Refused commands: self-refresh entry and exit commands from the entry
+       being taken to its SRX, an exit in the entry carried out after the SRE
+       with no clock stop request
+     - fsw lines and branches
+     - ``unit-fsw`` (``sr_entry_window``)
 
 Corner cases
 ------------
