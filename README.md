@@ -264,6 +264,12 @@ yet built, with its reason.
   is answered with SLVERR and never reaches the controller (the `meta` build
   of `make unit-port` takes 4 to 7 ARs and 4 to 9 AWs per seed on the third
   edge, each answered so). The window of the specification is two cycles.
+- A self-refresh exit or switch command that reaches `cclk` after the
+  sequencer has raised its clock stop request in a self-refresh entry does
+  not raise `wake_o`. If the clock generator then stops `cclk`, the command
+  waits until a port access or another wake event starts the clock again.
+  The bench's clock generator never stops the clock after `wake_o` falls,
+  so no test reaches this.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
