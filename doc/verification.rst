@@ -1049,10 +1049,11 @@ Results
 
 The figures come from ``make synth-gls-p4`` and ``make synth-gls-p3rt`` and
 the ``make gls`` steps named below, on an 8-core machine shared with layouts,
-CI and other builds. The netlists were synthesized from the RTL before the
-admission rule, the self-refresh entry rule, the CMD refusal fix and the
-reset synchronizer gate of this release, and have not been synthesized
-again since.
+CI and other builds. The netlists were synthesized from the RTL of this
+release before its last two changes, the refusal of ``CTRL.BOOT_SP`` 3 in
+``fy_regs_file`` and the self-refresh exit during an entry in
+``fy_fsw_seq``. The runs are of the bench with the scaled watermarks, the
+drain phase and the read-limit check.
 
 .. list-table::
    :header-rows: 1
@@ -1061,17 +1062,25 @@ again since.
      - P4
      - P3RT
    * - Synthesis wall time, cells, macros, worst setup slack
-     - 1,459 s, 305,558, 66, +148.6 ps
-     - 1,043 s, 249,172, 53, +133.1 ps
+     - 4,394 s, 306,510, 66, +148.6 ps
+     - 3,587 s, 250,146, 53, +144.3 ps
    * - Verilator build (``make gls-build-<variant>``), wall time and peak
-     - 696 s, 3.9 GB
-     - 1,403 s, 3.2 GB
+     - 1,306 s, 3.9 GB
+     - 1,998 s, 3.3 GB
    * - ``smoke`` seed 1 in Verilator
-     - passed, 80 R beats and 12 B checked, 6 s
-     - passed, 60 R beats and 9 B checked, 6 s
+     - passed, 80 R beats and 12 B checked, 21 s
+     - passed, 60 R beats and 9 B checked, 9 s
    * - ``random`` seed 1 in Verilator
-     - passed, 32,776 R beats and 2,645 B checked, 453 s
-     - passed, 30,071 R beats and 1,432 B checked, 311 s
+     - passed, 33,719 R beats and 2,673 B checked, 635 s
+     - passed, 30,804 R beats and 1,472 B checked, 524 s
+   * - Drain phase of ``random``, longest run of WR with no RD while reads
+       waited (at least 8)
+     - 8
+     - 9
+   * - Read-limit phase of ``random``, peak reads per port, AR handshakes at
+       the limit of 16
+     - 16 on every port, 4, 4, 3 and 5
+     - 16 on every port, 3, 3 and 6
    * - Reset run with ``+no_reset``
      - failed as required
      - failed as required
@@ -1094,13 +1103,8 @@ command slots, ``phy_wr_valid_o``, ``phy_req_o``, ``clk_req_o``, ``irq_o``
 and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
 sample even there.
 
-The following are open:
-
-- the netlists are not of the release RTL (see above);
-- the netlist runs above were made before the bench scaled the watermarks
-  and checked the read limit at these sizes, so they do not exercise the
-  write drain or the limit of 16 reads. The netlist bench now builds with
-  both, and has not been built or run since.
+The netlists are not of the final RTL of this release (see above), and the
+runs do not start from random initial values.
 
 The runs below are of ``random`` on the RTL at ``GLS_SIZES``
 (``make gls-rtl``, and ``make gls-rtl-<variant>-random-2

@@ -138,9 +138,9 @@ stated.
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams, 8 reads at each QUEUE_WAIT | served within its wait bound | worst 78.1 cycles at QUEUE_WAIT 1024, 40.0 at QUEUE_WAIT 64 | `make top-lone-read` |
-| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 98.3% of branches in total, lowest unit fsw at 98.7% of lines and 95.8% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
-| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (305,558 cells) and P3RT (249,172 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
-| The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 32,776 R beats and 2,645 B checked in random (453 s); P3RT: pass, 30,071 R beats and 1,432 B (311 s) | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
+| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.6% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
+| Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
+| The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
@@ -187,7 +187,8 @@ with the 256-bit datapath and every clock kept.
 The fy_refresh, fy_mapq and fy_qos rows were laid out on the RTL before the
 drain, budget, sequencer, port and admission changes of this release;
 fy_refresh is unchanged by them. The fy_rdret and fy_sched rows are on the RTL
-of this release. fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route of fy_qos was stopped once by the
+of this release, and the fy_fsw row on its RTL before the step-down target and
+self-refresh exit changes (5,573 cells after synthesis with the first). fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route of fy_qos was stopped once by the
 machine's memory limit while other builds ran, and restarted from its global
 route; its run time adds both parts. The real-time port row is fy_port as P3RT instantiates it
 (`PORT_ID=2`, `READ_ONLY=1`, `USE_ARUSER=1`) at the sizes of
@@ -235,26 +236,25 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret and fy_sched pass on the RTL of this
-  release, and fy_mapq and fy_qos passed on the RTL before its admission
-  change. fy_regs, fy_fsw, fy_port and the real-time port have not been laid
-  out on it. The detailed route of fy_port was stopped by the machine's
-  memory limit after 41 minutes while another layout and a netlist build ran
-  beside it (peak 11.6 GB). The reference is one register clock pin, so the
-  skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
-  as a change in the port budget of the other registers.
-- `make gls`: every step passes on both variants, but on netlists
-  synthesized (`make synth-gls-p4`, `synth-gls-p3rt`) from the RTL before
-  this release's admission rule, self-refresh entry rule, CMD refusal fix
-  and reset synchronizer gate. The netlists have not been synthesized again
-  on the release RTL. The Verilator bench takes each cell as its Liberty
-  function, because with the PDK's cell models Verilator's front end ran
-  out of memory after 65 minutes (peak 9.8 GB); it now builds in 12 to 23
-  minutes at 3.2 to 3.9 GB. The netlist runs were made before the bench
-  scaled the watermarks to the 16-entry queue and checked the limit of 16
-  reads per port, so they do not exercise the write drain or that limit.
-  `make gls-rtl` does, on the RTL at the same sizes (see
-  [doc/verification.rst](doc/verification.rst)).
+- `make pnr`: fy_refresh, fy_rdret, fy_sched and fy_fsw pass, fy_mapq and
+  fy_qos passed on the RTL before this release's admission change, and
+  fy_fsw before its step-down target and self-refresh exit changes. fy_regs,
+  fy_port and the real-time port have no layout yet. The detailed route of
+  fy_port took 63 minutes for its first pass (9,134 violations left, peak
+  11.1 GB) and had not ended its repair passes when the run was stopped.
+  Two detailed routes of about 30,000 cells do not fit in the 23 GB of the
+  machine together, so the real-time port was held before its detailed
+  route. The reference is one register clock pin, so the skew within a unit
+  (164 to 234 ps of WC insertion delay on fy_mapq) shows as a change in the
+  port budget of the other registers.
+- `make gls`: the netlists were synthesized (`make synth-gls-p4`,
+  `synth-gls-p3rt`) before the last two RTL changes of this release, the
+  refusal of `CTRL.BOOT_SP` 3 and the self-refresh exit during an entry,
+  and have not been synthesized again. The Verilator bench takes each cell
+  as its Liberty function, because with the PDK's cell models Verilator's
+  front end ran out of memory after 65 minutes (peak 9.8 GB); it now builds
+  in 22 to 34 minutes at 3.3 to 3.9 GB on a loaded machine. The netlist runs
+  do not start from random initial values.
 - The settle allowance after the clock change (3 cycles) has no margin: a
   probe with every allowance at zero filled the after window exactly in one
   case. `a_after_within_budget` checks it in every test.
