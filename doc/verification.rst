@@ -521,8 +521,8 @@ Results
 
 The figures below were measured by ``make coverage-report`` in a clean-clone
 run of ``.ci/run``, on the data of one pass of every test with
-``COVERAGE=1`` (88 passed, 0 failed, the test of the known-issues list not
-counted).
+``COVERAGE=1`` (108 passed, 0 failed, the two tests of the known-issues list
+not counted).
 
 .. list-table::
    :header-rows: 1
@@ -555,8 +555,8 @@ counted).
    * - refresh
      - 57 / 57
      - 100.0
-     - 20 / 20
-     - 100.0
+     - 19 / 20
+     - 95.0
    * - rdret
      - 79 / 79
      - 100.0
@@ -565,13 +565,13 @@ counted).
    * - fsw
      - 518 / 525
      - 98.7
-     - 205 / 214
-     - 95.8
+     - 203 / 214
+     - 94.9
    * - regs
-     - 398 / 400
+     - 387 / 389
      - 99.5
-     - 152 / 154
-     - 98.7
+     - 146 / 148
+     - 98.6
    * - common
      - 111 / 111
      - 100.0
@@ -583,10 +583,10 @@ counted).
      - 2 / 2
      - 100.0
    * - total
-     - 2,565 / 2,574
-     - 99.7
-     - 851 / 866
-     - 98.3
+     - 2,554 / 2,563
+     - 99.6
+     - 842 / 860
+     - 97.9
 
 Every cover point of the test plan was hit, and every unit and the total
 meet the target.
