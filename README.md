@@ -82,9 +82,11 @@ CI (`.ci/run`) runs `make test COVERAGE=1`, `make coverage-report` and
 the benches compile through it (cache under `build/ccache`), so the mutant
 copies rebuild only what their change reaches. Plain `make lint test elab`
 runs the same tests without coverage points. A clean-clone run of `.ci/run`
-took 51 minutes (3,031 s) on an 8-core machine that was also running a
-layout and a netlist build. The tests with coverage took about 25 minutes of
-that and the mutants about 25.
+took 104 minutes (6,215 s) on an 8-core machine that was also running two
+layouts and two netlist syntheses and builds, with a load average of 10 to
+23. The tests with coverage took about 60 minutes of that and the mutants
+about 45. The previous release's run, beside one layout and a netlist
+build, took 51 minutes.
 
 `make test` runs every unit and top-level test, four at a time, and ends with
 a line `N passed, N failed`. A test in the known-issues list below still runs
