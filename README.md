@@ -84,8 +84,8 @@ copies rebuild only what their change reaches. Plain `make lint test elab`
 runs the same tests without coverage points. A clean-clone run of `.ci/run`
 took 104 minutes (6,215 s) on an 8-core machine that was also running two
 layouts and two netlist syntheses and builds, with a load average of 10 to
-23. The tests with coverage took about 60 minutes of that and the mutants
-about 45. The previous release's run, beside one layout and a netlist
+23. The tests with coverage took about 63 minutes of that and the mutants
+about 40. The previous release's run, beside one layout and a netlist
 build, took 51 minutes.
 
 `make test` runs every unit and top-level test, four at a time, and ends with
