@@ -23,6 +23,17 @@ We ship two variants over one core:
      - ``fy_lpddrc_p3rt``
      - general ports 0 and 1, read-only real-time port 2 (``rt_*``)
 
+Both tops take the size parameters ``DEPTH``, ``MAX_READS``,
+``ROB_BANK_SLOTS``, ``CMD_FIFO_DEPTH``, ``DATA_FIFO_DEPTH`` and
+``READ_FIFO_DEPTH``, whose defaults (48, 64, 64, 16, 8 and 16) give the sizes
+in this note. With other values the queue of each channel holds ``DEPTH``
+entries and a port accepts up to ``MAX_READS`` reads at a time. While
+``cclk_i`` is stopped, a general port then takes ``CMD_FIFO_DEPTH`` AR and AW
+and ``DATA_FIFO_DEPTH`` W handshakes (fewer ARs when ``MAX_READS`` is
+smaller), and the real-time port up to ``CMD_FIFO_DEPTH`` ARs. The register
+rules and the performance figures are those of the defaults, so the
+watermark rule counts 48 entries whatever ``DEPTH`` is.
+
 Types named below (``phy_cmd_t``, ``phy_cmd_e``, ``phy_req_e``) come from the
 package ``fy_pkg``, whose declarations are part of this specification.
 
@@ -42,7 +53,7 @@ Clocks and resets
      - 320 MHz
      - one AXI port each, asynchronous to every other clock
    * - ``pclk_i``
-     - any
+     - up to 100 MHz
      - APB registers, asynchronous to every other clock
 
 Each clock has an active-low asynchronous reset (``cresetn_i``,
@@ -257,7 +268,9 @@ Every burst is 32 bytes. The byte at offset ``k`` of ``phy_wr_data_o`` is
 stored when bit ``k`` of ``phy_wr_strb_o`` is set. Write data is valid exactly
 one cycle after the cycle that carries its WR. The PHY returns one read burst
 per RD, in RD order, after a latency that the block does not need to know.
-``phy_rd_err_i`` marks a burst whose data is wrong.
+It returns no read burst for an RD issued before ``cresetn_i`` fell, because
+its read path is reset with the controller. ``phy_rd_err_i`` marks a burst
+whose data is wrong.
 
 Handshakes
 ~~~~~~~~~~
@@ -294,6 +307,11 @@ Both handshakes are four-phase. A request rises only while its acknowledge is
 low, and its data (type, set point, stop) is stable from the rise of the
 request until the fall of the acknowledge. The acknowledges are synchronized
 inside the block, so they may come from any clock.
+
+A controller reset lowers ``phy_req_o`` and ``clk_req_o`` at once, and their
+data may change while an acknowledge is still high. The PHY and the clock
+generator end such a handshake by lowering the acknowledge. Initialization
+starts only once both acknowledges are low.
 
 A PHY request has two phases. The PHY raises ``phy_ack_i`` when it is ready
 for the clock change (for ``PHY_REQ_INIT`` it has also reset the device). The
@@ -423,14 +441,17 @@ Where requests meet on one 32-byte block, the outcome is:
    * - a read and a write that overlap in time (the read's AR handshake
        precedes the write's B handshake)
      - the read returns the data before or after the write; the choice is
-       free and may differ per beat
+       free and may differ per beat, within the rule for beats of one read
+       below
    * - two writes from different ports that overlap in time
      - they take effect in one of the two orders, each as a whole 32-byte
        request with its strobes; the order is free
    * - two reads
      - free to reorder; both return the same data unless a write meets them
-   * - two reads of one ID to one block
-     - the later read never returns data older than the earlier read returned
+   * - two reads of one ID to one block, or two beats of one read (a FIXED
+       or WRAP burst) to one block
+     - the later read or beat never returns data older than the earlier one
+       returned
    * - a read that fails once at the PHY
      - it is issued again and returns the data it would have returned the
        first time, because no later write to its block can pass it
@@ -500,9 +521,9 @@ at a. The last refresh of the settle, the last column command or the PDX
 that ended a power-down can hold back the PREAB or the SRE by that much. The
 sums run over the valid entries of the copied MRW table of b without and with
 the AFTER flag. As in the timing rules, a wait of 0 counts as 1, and so does
-a tREFIpb of 0. tSR and the PHY and clock generator handshakes fall in
-self-refresh, where no interval is counted, and the partial interval at SRE
-counts as one. A self-refresh entry uses the same rule with a and b both the
+a tREFIpb of 0. An MRW delay counts as programmed, 0 as 0. tSR and the PHY
+and clock generator handshakes fall in self-refresh, where no interval is
+counted, and the partial interval at SRE counts as one. A self-refresh entry uses the same rule with a and b both the
 active set point and no MRW entries.
 
 The constant 3 is the number of cycles per phase that the sequence takes
@@ -642,6 +663,10 @@ refused. Once the SRX has been issued, an entry is accepted and an exit is
 refused again. An exit written after ``STATUS.SELF_REFRESH`` reads 1 is
 therefore accepted unless self-refresh is already ending or over.
 
+If ``cclk_i`` keeps running, the block lowers ``clk_req_o`` once ``clk_ack_i``
+is high and, once ``clk_ack_i`` has fallen, asks again, for as long as
+self-refresh lasts.
+
 When ``cclk_i`` runs again in self-refresh only because a port reset is
 pending, the block completes the clock stop handshake and stays in
 self-refresh until the reset handshake of that port is over. It then asks
@@ -739,6 +764,10 @@ Further rules:
   33 tREFIpb of the active set point, in absolute time, with time in
   self-refresh not counted. A REFab refreshes every bank. The first refresh of
   each bank is counted from the REFab of initialization.
+- While ``CTRL.REFRESH_EN`` is clear, no refresh is issued apart from the
+  REFab of initialization, and the refresh rules do not apply. When it is set
+  again, the per-bank order starts at bank 0 with no refresh owed, and the
+  deadlines count from then.
 
 Error policy
 ------------
@@ -747,8 +776,8 @@ Each channel counts PHY read errors (``phy_rd_err_i``) in fixed windows of
 ``ERRCFG_WINDOW`` cycles, each flag once. When the count in a window exceeds
 ``ERRCFG_THRESH``, the block raises ``INT_STATUS.STEP_DOWN`` once for that
 window. With ``CTRL.AUTO_STEP_DOWN`` set and the active set point above SP2,
-it also switches down one set point. At SP2 it sets ``STATUS.ERR_AT_FLOOR``
-instead.
+it also switches down one set point. At SP2 it sets ``STATUS.ERR_AT_FLOOR``,
+whether or not ``CTRL.AUTO_STEP_DOWN`` is set.
 
 The event is raised for every window over the threshold, also when several
 such windows follow each other, at SP2 and with ``CTRL.AUTO_STEP_DOWN``
@@ -888,7 +917,7 @@ Resets of one domain
        still be accepted in the window after ``cresetn_i`` falls (below)
        and is answered in the same way. From then on ``AWREADY`` and
        ``ARREADY`` stay low until initialization ends. An R beat or B
-       response that the port took from the controller side in the window
+       response that the port presents for the first time in the window
        is delivered as it was (``OKAY`` with its data) and held until the
        master accepts it, and every response the port presents for the
        first time later is ``SLVERR``. A response that the controller side
@@ -899,7 +928,12 @@ Resets of one domain
        block keeps refreshing with its active timing, so DRAM content
        survives. A switch that has not yet copied its table is dropped, and
        one that has runs to its end. Traffic resumes when software sets
-       ``CTRL.ADMIT_EN`` again.
+       ``CTRL.ADMIT_EN`` again. Every STATUS field but CMD_PENDING reads
+       zero until the first status copy after the release of ``presetn_i``
+       arrives, within 11 ``pclk_i`` plus 10 running ``cclk_i`` cycles.
+       From then on STATUS shows the state of the controller, which an APB
+       reset does not change (INIT_DONE stays set, CUR_SP is the running set
+       point).
 
 The port hears of a controller reset through a two-stage synchronizer in
 ``aclk_i``, and ``AWREADY`` and ``ARREADY`` fall once it has resolved. The
@@ -961,6 +995,23 @@ or while its SRX is being issued, and a switch to SP 3. The window in which a
 command counts as written in self-refresh is given under Power states. A ``CMD`` write with OP 0 or with ``PSTRB[0]`` low is
 ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
 
+A write to a configuration register (every RW register but INT_ENABLE,
+RT_LIMIT, COUNTER_CTRL and the tables) reaches ``cclk_i`` within 8 ``pclk_i``
+plus 12 ``cclk_i`` cycles after its access phase, and an RT_LIMIT write
+reaches ``rt_aclk_i`` within 8 ``pclk_i`` plus 12 ``rt_aclk_i`` cycles. A unit
+that registers a setting uses it one cycle later. STATUS, ERR_COUNT,
+ERR_TOTAL0, ERR_TOTAL1, INT_STATUS and ``irq_o`` show an event of the
+controller within 9 ``cclk_i`` plus 13 ``pclk_i`` cycles of the ``cclk_i``
+cycle in which it happens. A counter snapshot takes the counts of each port at
+one edge of the port's clock within 8 ``pclk_i`` plus 14 ``aclk_i`` cycles
+after the access phase of the COUNTER_CTRL write, counting the handshakes made
+two or more ``aclk_i`` cycles before that edge and no later one, and BUSY
+falls within 13 ``pclk_i`` plus 14 ``aclk_i`` cycles. These are upper bounds
+outside resets. They allow every synchronizer to resolve one cycle late, and
+cycles in which a clock is stopped do not count. Regions are checked for each
+beat as the burst is split in ``cclk_i``, so a region write under traffic
+applies per beat, and one burst may meet both settings.
+
 .. list-table::
    :header-rows: 1
 
@@ -979,7 +1030,8 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - RO
      - [1:0] CUR_SP, [2] INIT_DONE, [3] SWITCH_BUSY, [4] SELF_REFRESH, [6:5]
        POWER_DOWN per channel, [7] WM_TIMEOUT, [8] ERR_AT_FLOOR, [9]
-       CMD_PENDING, [10] SWITCH_REFUSED
+       CMD_PENDING, [10] SWITCH_REFUSED. SWITCH_BUSY is set from the table
+       copy of a switch or step-down to its end or its refusal
    * - 0x008
      - CMD
      - WO
@@ -989,8 +1041,13 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - INT_STATUS
      - W1C
      - [0] SWITCH_DONE, [1] STEP_DOWN, [2] INIT_DONE, [3] CMD_REFUSED, [4]
-       SWITCH_REFUSED (0). An event that meets a clear of its bit leaves the
-       bit set
+       SWITCH_REFUSED (0). SWITCH_DONE is raised when a switch has ended
+       (admission open at the new set point), for a software switch and a
+       step-down alike, and at once for a command to the active set point,
+       which issues nothing. A step-down that is carried out therefore
+       raises both STEP_DOWN and SWITCH_DONE. INIT_DONE is raised when
+       initialization has ended. An event that meets a clear of its bit
+       leaves the bit set
    * - 0x010
      - INT_ENABLE
      - RW
@@ -1009,7 +1066,10 @@ ignored, with neither ``PSLVERR`` nor CMD_REFUSED.
      - PAGE
      - RW
      - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
-       Refused with ``PSLVERR`` outside the watermark rule
+       Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
+       non-zero, an open row whose bank has no queued request is precharged
+       once IDLE_CLOSE cycles have passed since its ACT or last column
+       command
    * - 0x020
      - REFCFG
      - RW
@@ -1104,7 +1164,7 @@ the variant does not have read as zero and ignore writes without ``PSLVERR``.
    * - +0x34
      - LAT_MAX
      - RO
-     - [15:0] largest read latency in ``aclk`` cycles
+     - [15:0] largest read latency in ``aclk`` cycles, saturates at 0xFFFF
    * - +0x38
      - LAT_COUNT
      - RO

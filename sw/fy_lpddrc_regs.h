@@ -129,7 +129,7 @@
 #define FY_QOS_WEIGHT_HIT_CAP_MASK (0x3Fu << FY_QOS_WEIGHT_HIT_CAP_SHIFT)
 #define FY_STARVE_BOUND_MASK 0xFFFFu
 #define FY_PORT_DEADLINE_MASK 0xFFu
-#define FY_LAT_MAX_MASK 0xFFFFu
+#define FY_LAT_MAX_MASK 0xFFFFu /* saturates at 0xFFFF */
 #define FY_REGION_ENABLE (1u << 28)
 #define FY_REGION_READ (1u << 29)
 #define FY_REGION_WRITE (1u << 30)

@@ -122,7 +122,7 @@ stated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Data-bus utilization, four ports of sequential 2 KB reads | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
+| Data-bus utilization, four ports of sequential 2 KB reads, each through its own row of every bank and starting in a different bank, HASH_EN clear | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
 | Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.4% (worst window of the eight tests, also over seeds 1 to 3) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
@@ -206,25 +206,30 @@ hold buffers at clock tree synthesis against 3,916.
 Each line is a failing test, a missed or unmeasured target, or a feature not
 yet built, with its reason.
 
-- `make top-p3rt-rt-isolation` and `make top-p3rt-rt-isolation-reverse`
-  fail (listed in KNOWN_FAILS). The real-time port takes its full rate
-  (QOS_RATE 0x0080) with every read urgent and RT_LIMIT 32 beside a
-  saturating writer of weight 8 and QOS_RATE 0x0010, and a general reader
-  programmed to 25% with weight 1 falls short on either port and in either
-  order. In its worst 10,000-cycle window it gets 0.987 (port 0) and 0.770
-  (port 1) of its share with seed 1, 0.846 and 0.824 with seed 2, and 0.875
-  and 0.784 with seed 3; with port 1 first, 0.817 (port 1) and 0.905 (port 0)
-  with seed 1. In every phase the real-time port and the writer are admitted
-  at their programmed rates (0.500 and 0.063 to 0.066 request per cycle), and
-  the reader gets the rest of a channel 0 utilization of 0.769 to 0.816 per
-  phase, so the shortfall follows the utilization and not the port or the
-  order. The rates within budget on the channel add up to 0.8125, which this
-  mix of random real-time row misses and parked writes does not carry. None
-  of the admissions in the failing windows is over budget, and about 20 of
-  the 48 entries hold the writer's writes below WR_HIGH. The test passes at
-  RT_LIMIT 8 (`make top-p3rt-rt-isolation-limit8`). A share can hold only
-  while the rates within budget on a channel stay within what its traffic
-  lets it carry; whether the share target assumes that is not settled.
+- `make top-p3rt-rt-isolation` and `make top-p3rt-rt-isolation-reverse` fail
+  (listed in KNOWN_FAILS). Every port works on channel 0 only. A general
+  reader programmed to 25% (QOS_RATE 0x0040, weight 1) reads its own row of
+  every bank in sequential 256-byte bursts. The other general port (weight 8,
+  QOS_RATE 0x0010) saturates with bursts of the same kind through its own row
+  of every bank, one write in three. The real-time port takes its full rate
+  (QOS_RATE 0x0080) with every read urgent and RT_LIMIT 32, in reads of 1 to 8
+  beats at random places of its own row in every bank. The reader falls short
+  on either port and in either order. In its worst 10,000-cycle window it gets
+  0.987 (port 0) and 0.770 (port 1) of its share with seed 1, 0.846 and 0.824
+  with seed 2, and 0.875 and 0.784 with seed 3; with port 1 first, 0.817 (port
+  1) and 0.905 (port 0) with seed 1. In every phase the real-time port and the
+  other general port are admitted at their programmed rates (0.500 and 0.063
+  to 0.066 request per cycle), and the reader gets the rest of a channel 0
+  utilization of 0.769 to 0.816 per phase, so the shortfall follows the
+  utilization and not the port or the order. None of the admissions in the
+  failing windows is over budget, and about 20 of the 48 entries hold that
+  port's writes below WR_HIGH. The rates within budget on the channel add up
+  to 0.8125, which this traffic does not let the channel carry. The reader's
+  share is therefore bounded only by what the channel leaves after the
+  real-time port and the other general port, and it depends on the real-time
+  traffic, not only on the programmed rates. The test passes at RT_LIMIT 8
+  (`make top-p3rt-rt-isolation-limit8`). Whether the share target assumes
+  rates within what the traffic lets a channel carry is not settled.
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
