@@ -319,7 +319,9 @@ high, and the block then completes the handshake. ``wake_o`` is the OR of:
   ``cclk_i``. It rises within four ``aclk_i`` cycles of ``aresetn_i[p]`` or
   ``cresetn_i`` falling and falls once the ``cclk_i`` half of the port is in
   reset. It rises again when both resets have ended and falls once that half
-  is out of reset.
+  is out of reset;
+- a ``cclk_i`` flag that is set while an exit command, a switch or a
+  step-down waits in self-refresh after the SRE (see Power states).
 
 A port reset while ``cclk_i`` is stopped therefore starts the clock, and a
 port that stays in reset does not keep it running.
@@ -621,8 +623,10 @@ after the ``pclk_i`` side holds the current status word and every pending
 interrupt event, so ``STATUS.SELF_REFRESH`` reads 1 and ``INT_STATUS`` is up
 to date while ``cclk_i`` is stopped. Self-refresh is left
 with SRX on ``CMD`` (self-refresh exit), on port activity, on a step-down or
-on a switch command. Admission then opens, and no command follows the SRX
-within tXSR.
+on a switch command. An exit command, a switch or a step-down that reaches
+the ``cclk_i`` side after the SRE keeps ``wake_o`` high until the clock stop
+handshake is over, so a clock stopped at the acknowledge starts again and the
+SRX follows. Admission then opens, and no command follows the SRX within tXSR.
 
 A self-refresh entry is taken when the sequencer starts it, which is the
 cycle in which admission stops. From then until its SRX has been issued, a

@@ -117,6 +117,7 @@ module fy_lpddrc
   ctrl_event_t                                       ctrl_event;
   ctrl_status_t                                      status;
   logic                                              regs_wake;
+  logic                                              sr_wake;
   logic                                              status_busy;
 
   // PORT WIRES
@@ -501,6 +502,7 @@ module fy_lpddrc
       .clk_sp_o            (clk_sp_o),
       .clk_stop_o          (clk_stop_o),
       .clk_ack_i           (clk_ack_i),
+      .sr_wake_o           (sr_wake),
       .phy_req_o           (phy_req_o),
       .phy_req_type_o      (phy_req_type_o),
       .phy_req_sp_o        (phy_req_sp_o),
@@ -573,7 +575,8 @@ module fy_lpddrc
   // WAKE
   // Set while the cclk side is in reset, so the clock generator runs cclk
   // long enough for the synchronized release to happen. A port whose reset
-  // handshake waits on its cclk half asks for the clock in the same way.
+  // handshake waits on its cclk half asks for the clock in the same way, and
+  // so does the sequencer while it holds a reason to leave self-refresh.
   logic reset_wake_q;
 
   always_ff @(posedge cclk_i or negedge crst_n) begin
@@ -584,7 +587,7 @@ module fy_lpddrc
     end
   end
 
-  assign wake_o = (|port_active) || regs_wake || reset_wake_q || (|port_reset_wake);
+  assign wake_o = (|port_active) || regs_wake || reset_wake_q || (|port_reset_wake) || sr_wake;
 
   // ASSERTIONS
   `FY_ASSERT(

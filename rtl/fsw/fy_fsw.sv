@@ -50,6 +50,7 @@ module fy_fsw
     output logic        [        SP_W-1:0] clk_sp_o,
     output logic                           clk_stop_o,
     input  logic                           clk_ack_i,
+    output logic                           sr_wake_o,             // exit reason in self-refresh
     // PHY
     output logic        [NUM_CHANNELS-1:0] phy_req_o,
     output phy_req_e                       phy_req_type_o,
@@ -76,6 +77,7 @@ module fy_fsw
   sw_cmd_t                       sw_cmd;
   logic                          step_pending;
   logic                          sw_pending;
+  logic                          pending_next;
   logic                          want_action;
   logic                          sw_cmd_refused;
   logic                          step_down_event;
@@ -140,6 +142,7 @@ module fy_fsw
       .sw_cmd_o         (sw_cmd),
       .step_pending_o   (step_pending),
       .sw_pending_o     (sw_pending),
+      .pending_next_o   (pending_next),
       .want_action_o    (want_action),
       .sw_cmd_refused_o (sw_cmd_refused),
       .step_down_o      (step_down_event)
@@ -158,6 +161,7 @@ module fy_fsw
       .sw_cmd_i           (sw_cmd),
       .step_pending_i     (step_pending),
       .sw_pending_i       (sw_pending),
+      .pending_next_i     (pending_next),
       .table_req_o        (table_req_o),
       .target_o           (target),
       .table_valid_i      (table_valid_i),
@@ -198,6 +202,7 @@ module fy_fsw
       .clk_req_o          (clk_req_o),
       .clk_stop_o         (clk_stop_o),
       .clk_ack_i          (clk_ack_i),
+      .sr_wake_o          (sr_wake_o),
       .phy_req_o          (phy_req_o),
       .phy_req_type_o     (phy_req_type_o),
       .phy_ack_i          (phy_ack_i),

@@ -32,6 +32,7 @@ module fy_fsw_req
     output sw_cmd_t                      sw_cmd_o,
     output logic                         step_pending_o,
     output logic                         sw_pending_o,
+    output logic                         pending_next_o,     // switch or step-down next cycle
     output logic                         want_action_o,
     output logic                         sw_cmd_refused_o,
     output logic                         step_down_o
@@ -166,6 +167,7 @@ module fy_fsw_req
   assign sw_cmd_o       = sw_q;
   assign step_pending_o = step_q;
   assign sw_pending_o   = sw_valid_q;
+  assign pending_next_o = step_d || sw_valid_d;
   assign want_action_o  = want_action;
   assign step_down_o    = |step_down_i;
 

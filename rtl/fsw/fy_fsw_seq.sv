@@ -19,6 +19,7 @@ module fy_fsw_seq
     input  sw_cmd_t                       sw_cmd_i,
     input  logic                          step_pending_i,
     input  logic                          sw_pending_i,
+    input  logic                          pending_next_i,       // switch or step-down next cycle
     // TABLE COPY
     output logic                          table_req_o,
     output logic       [        SP_W-1:0] target_o,
@@ -65,6 +66,7 @@ module fy_fsw_seq
     output logic                          clk_req_o,
     output logic                          clk_stop_o,
     input  logic                          clk_ack_i,
+    output logic                          sr_wake_o,
     // PHY
     output logic       [NUM_CHANNELS-1:0] phy_req_o,
     output phy_req_e                      phy_req_type_o,
@@ -171,6 +173,8 @@ module fy_fsw_seq
   logic                          stop_d;
   logic                          sr_exit_q;
   logic                          sr_exit_d;
+  logic                          sr_wake_q;  // exit reason held in self-refresh
+  logic                          sr_wake_d;
 
   // INJECTION
   logic                          inject_state;
@@ -373,9 +377,9 @@ module fy_fsw_seq
       // again while wake_o is high, so the request is lowered at once.
       // STATUS and pending events must reach pclk before the stop, because
       // their copies need cclk edges. An exit reason that is present before
-      // the request rises ends self-refresh with no stop. An exit command
-      // taken during the entry is held only here in cclk and does not keep
-      // wake_o high, so a stop would keep it waiting for an unrelated wake.
+      // the request rises ends self-refresh with no stop. One that arrives
+      // later raises sr_wake_o, which keeps cclk running until the handshake
+      // is over, and the SRX then follows from S_SR_IDLE.
       S_SR_STOP: begin
         if (!clk_req_o && sr_leave) begin
           sr_exit_d = 1'b0;
@@ -398,7 +402,7 @@ module fy_fsw_seq
 
       // A port reset restarts cclk through wake_o. The device stays in
       // self-refresh until the handshake of that port is over, and the clock
-      // may then stop again.
+      // may then stop again. An exit reason ends the wait at once.
       S_SR_IDLE: begin
         if (sr_leave) begin
           sr_exit_d = 1'b0;
@@ -549,6 +553,27 @@ module fy_fsw_seq
     end
   end
 
+  // WAKE
+  // The clock generator may stop cclk once it has acknowledged a stop
+  // request, so an exit reason held in cclk must keep wake_o high by itself.
+  // The flag is set from the next values of the reasons and rises at the
+  // same edge as the reason. For a command this is the edge after its word
+  // arrives from the command crossing, whose acknowledge rose with that word.
+  // cmd_pending_q in pclk falls only after that acknowledge has fallen again,
+  // and the acknowledge falls two cclk edges after this one at the earliest,
+  // once the dropped request has passed its two synchronizer stages. The pclk
+  // flag therefore falls only after this flag has risen.
+  assign sr_wake_d = (state_d inside {S_SR_STOP, S_SR_WAKE, S_SR_IDLE})
+      && (sr_exit_d || pending_next_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sr_wake_q <= 1'b0;
+    end else begin
+      sr_wake_q <= sr_wake_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= S_INIT_WAIT;
@@ -633,6 +658,7 @@ module fy_fsw_seq
   assign sre_taken_o         = (state_q == S_SRE) && inj_all;
   assign resume_o            = resume;
   assign clk_stop_o          = stop_q;
+  assign sr_wake_o           = sr_wake_q;
   assign phy_req_type_o      = phy_type_q;
   assign busy_o              = busy_q;
   assign wm_timeout_o        = wm_timeout_q;
@@ -642,6 +668,11 @@ module fy_fsw_seq
   assign refused_event_o     = refused_event;
 
   // ASSERTIONS
+  logic sr_held;  // exit reason held in self-refresh
+
+  assign sr_held = (state_q inside {S_SR_STOP, S_SR_WAKE, S_SR_IDLE})
+      && (sr_exit_q || step_pending_i || sw_pending_i);
+
   `FY_ASSERT(a_settle_after_budget, (state_q == S_SETTLE) |-> budget_done_i, clk_i, rst_ni)
   `FY_ASSERT(a_hold_not_settle, !(ref_hold_o && ref_settle_o), clk_i, rst_ni)
   `FY_ASSERT(a_table_sp_stable, table_req_o && $past(table_req_o) |-> $stable(target_o), clk_i,
@@ -659,6 +690,9 @@ module fy_fsw_seq
              rst_ni)
   `FY_ASSERT(a_stop_held_no_request,
              (state_q == S_SR_STOP) && !clk_req_o && status_busy_i |=> !clk_req_o, clk_i, rst_ni)
+  `FY_ASSERT(a_sr_wake_reason, sr_held |-> sr_wake_o, clk_i, rst_ni)
+  `FY_ASSERT(a_sr_wake_only_reason, sr_wake_o |-> sr_held, clk_i, rst_ni)
+  `FY_ASSERT(a_sr_wake_no_stop, sr_wake_o |-> !clk_raise, clk_i, rst_ni)
   `FY_ASSERT(a_port_reset_in_sr,
              (state_q == S_SR_IDLE) && port_reset_busy_i && !sr_leave |=> state_q == S_SR_IDLE,
              clk_i, rst_ni)
