@@ -152,8 +152,8 @@ Units
    * - Sequencer: power-down and self-refresh
      - ``cg_power.cp_move``
      - ``unit-fsw`` (``pd_refresh``, ``sr_command_switch``,
-       ``sr_idle_restart``), ``top-powerdown``, ``top-selfrefresh``,
-       ``top-p3rt-pd-race``
+       ``sr_stop_wake``, ``sr_idle_restart``), ``top-powerdown``,
+       ``top-selfrefresh``, ``top-p3rt-pd-race``
    * - Read return: retry of each failed read once
      - rdret lines and branches
      - ``unit-rdret`` (``random``), ``unit-mapq`` (``retry``),

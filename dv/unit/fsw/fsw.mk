@@ -2,8 +2,8 @@
 UNIT_FSW_DIR := $(BUILD)/regs/fsw
 UNIT_FSW_SEEDS ?= 1 2 3 4
 UNIT_FSW_TESTS := main step_order step_same_target step_fixed_target step_floor_events \
-	sr_command_switch sr_idle_restart sr_port_reset sr_status_hold sr_entry_window pd_refresh \
-	pd_race pd_reentry refuse sr_bound
+	sr_command_switch sr_stop_wake sr_idle_restart sr_port_reset sr_status_hold sr_entry_window \
+	pd_refresh pd_race pd_reentry refuse sr_bound
 UNIT_FSW_BIN := $(UNIT_FSW_DIR)/obj/Vtb_fy_fsw
 UNIT_FSW_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/fsw/fy_fsw_pkg.sv rtl/fsw/fy_fsw_hs.sv rtl/fsw/fy_fsw_pd.sv rtl/fsw/fy_fsw_budget.sv \

@@ -22,6 +22,7 @@ module tb_fy_fsw;
 
   bit                cclk_run = 1'b1;
   logic              wake;  // stands for wake_o of the core
+  logic              sr_wake;
   bit                bench_wake = 1'b0;
   int unsigned       clk_stops = 0;
 
@@ -57,7 +58,7 @@ module tb_fy_fsw;
     end
   end
 
-  assign wake = bench_wake || !ports_idle || port_reset_busy;
+  assign wake = bench_wake || !ports_idle || port_reset_busy || sr_wake;
 
   // STATUS COPY MODEL
   // Stands in for the register block. SELF_REFRESH reaches pclk a random
@@ -171,6 +172,7 @@ module tb_fy_fsw;
       .clk_sp_o            (clk_sp),
       .clk_stop_o          (clk_stop),
       .clk_ack_i           (clk_ack),
+      .sr_wake_o           (sr_wake),
       .phy_req_o           (phy_req),
       .phy_req_type_o      (phy_req_type),
       .phy_req_sp_o        (phy_req_sp),
@@ -662,11 +664,13 @@ module tb_fy_fsw;
 
   int unsigned clk_change_log      [$];
   phy_log_t    phy_log             [$];
+  int unsigned stop_requests = 0;
   logic        clk_req_seen = 1'b0;
   logic        phy_req_seen = 1'b0;
 
   always @(posedge cclk) begin
     if (rst_n && clk_req && !clk_req_seen && !clk_stop) clk_change_log.push_back(clk_sp);
+    if (rst_n && clk_req && !clk_req_seen && clk_stop) stop_requests++;
     if (rst_n && phy_req[0] && !phy_req_seen) phy_log.push_back('{phy_req_type, phy_req_sp});
     clk_req_seen <= clk_req;
     phy_req_seen <= phy_req[0];
@@ -787,6 +791,17 @@ module tb_fy_fsw;
   endtask
 
   // SWITCH
+  function automatic void expect_switch_cmds(input int c, input int unsigned target,
+                                             input string what);
+    // A channel in power-down leaves it first
+    if (issued[c].size() > 0 && issued[c][0].cmd == CMD_PDX) void'(issued[c].pop_front());
+    expect_cmd(c, CMD_PREAB, what);
+    expect_mrw(c, target, 1, what);
+    expect_cmd(c, CMD_SRE, what);
+    expect_cmd(c, CMD_SRX, what);
+    expect_mrw(c, target, 2, what);
+  endfunction
+
   longint overhead_max = 0;
   longint overhead_sum = 0;
   int unsigned switch_count = 0;
@@ -850,13 +865,7 @@ module tb_fy_fsw;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       string chan;
       chan = $sformatf("%s ch%0d", what, c);
-      // A channel in power-down leaves it first
-      if (issued[c].size() > 0 && issued[c][0].cmd == CMD_PDX) void'(issued[c].pop_front());
-      expect_cmd(c, CMD_PREAB, chan);
-      expect_mrw(c, target, 1, chan);
-      expect_cmd(c, CMD_SRE, chan);
-      expect_cmd(c, CMD_SRX, chan);
-      expect_mrw(c, target, 2, chan);
+      expect_switch_cmds(c, target, chan);
       check(issued[c].size() == 0, $sformatf("%s: extra commands", chan));
     end
     // Overhead: cycles from the stop (drain mode: the empty queues) to the
@@ -1643,6 +1652,144 @@ module tb_fy_fsw;
     end
   endtask
 
+  // EXIT REASON AT THE CLOCK STOP
+  // An exit command, a switch or a step-down reaches the sequencer while its
+  // clock stop request is up, at the first request of an entry and at the
+  // request that follows a port-reset wake. A command is written 0 to 28 ns
+  // after the request rises or at the acknowledge. bench_wake stands for the
+  // pclk command flag and falls as soon as the command is taken, which is
+  // earlier than the register block lets it fall. The exit reason must then
+  // keep wake high by itself, so that cclk runs again and SRX follows.
+  typedef enum int unsigned {
+    REASON_EXIT,
+    REASON_SWITCH,
+    REASON_STEP
+  } sr_reason_e;
+
+  // Polled in time, because a clock stop would leave no edge to count
+  task automatic wait_sr_exit_in_time(output bit exited, output bit stopped_unwoken);
+    int unsigned waited = 0;
+    stopped_unwoken = 1'b0;
+    while (sr_state !== 1'b0 && waited < StepTimeout) begin
+      #(12_500);
+      waited++;
+      if (!cclk_run && wake !== 1'b1) stopped_unwoken = 1'b1;
+    end
+    exited = (sr_state === 1'b0);
+  endtask
+
+  task automatic run_sr_reason(input sr_reason_e reason, input bit after_reset);
+    int unsigned stops;
+    int unsigned requests;
+    int unsigned refused;
+    int unsigned dones;
+    int unsigned from_sp;
+    int unsigned target;
+    bit          at_ack;
+    bit          exited;
+    bit          stopped_unwoken;
+    string       what;
+    if (reason == REASON_STEP && cur_sp == SP2) run_switch($urandom_range(1), 1'b0, 1'b0);
+    from_sp = cur_sp;
+    target = (reason == REASON_STEP) ? from_sp + 1 : (from_sp + $urandom_range(2, 1)) % 3;
+    at_ack = (reason != REASON_STEP) && ($urandom_range(1) == 1);
+    unique case (reason)
+      REASON_EXIT: what = "exit command";
+      REASON_SWITCH: what = $sformatf("switch to SP%0d", target);
+      default: what = $sformatf("step-down to SP%0d", target);
+    endcase
+    if (after_reset) what = {what, " after a port-reset wake"};
+    else what = {what, " at the first stop request"};
+    if (at_ack) what = {what, ", at the acknowledge"};
+    for (int c = 0; c < NUM_CHANNELS; c++) issued[c].delete();
+    #1;
+    ports_idle = 1'b1;
+    cfg.auto_step_down = (reason == REASON_STEP);
+    stops = clk_stops;
+    send_cmd(SW_SR_ENTER, 0);
+    `WAIT_FOR("self-refresh", sr_state === 1'b1)
+    if (after_reset) begin
+      wait (clk_stops > stops);
+      #($urandom_range(100_000, 1_000));
+      port_reset_busy = 1'b1;
+      wait (cclk_run);
+      `WAIT_FOR("end of the first stop handshake", clk_req === 1'b0 && clk_ack === 1'b0)
+      wait_cycles($urandom_range(50, 1));
+      #1;
+      port_reset_busy = 1'b0;
+    end
+    requests = stop_requests;
+    `WAIT_FOR("clock stop request", clk_req === 1'b1 && clk_stop === 1'b1)
+    refused = refused_count;
+    dones   = switch_done_count;
+
+    // Exit reason with the request up
+    if (reason == REASON_STEP) begin
+      wait_cycles($urandom_range(1));
+      @(posedge cclk);
+      #1;
+      step_down[$urandom_range(1)] = 1'b1;
+      @(posedge cclk);
+      #1;
+      step_down = '0;
+    end else begin
+      if (at_ack) wait (clk_ack === 1'b1);
+      else #($urandom_range(28_000));
+      bench_wake = 1'b1;
+      send_cmd((reason == REASON_EXIT) ? SW_SR_EXIT : SW_SWITCH, target);
+      bench_wake = 1'b0;
+    end
+
+    wait_sr_exit_in_time(exited, stopped_unwoken);
+    check(!stopped_unwoken, $sformatf("%s: cclk stopped with wake low", what));
+    check(exited, $sformatf("%s: no SRX", what));
+    if (!exited) begin
+      bench_wake = 1'b1;
+      `WAIT_FOR("self-refresh exit with wake held", sr_state === 1'b0)
+      #1;
+      bench_wake = 1'b0;
+    end
+
+    // The command served after the SRX
+    if (reason != REASON_EXIT) begin
+      `WAIT_FOR("switch done", switch_done_count != dones)
+    end
+    `WAIT_FOR("admission", admit_stop === 1'b0)
+    wait_cycles(2);
+    check(stop_requests == requests + 1, $sformatf(
+          "%s: %0d clock stop requests, expected one", what, stop_requests - requests));
+    check(refused_count == refused, $sformatf("%s: command refused", what));
+    if (reason == REASON_EXIT) begin
+      check(cur_sp == from_sp && switch_done_count == dones, $sformatf(
+            "%s: set point SP%0d after the exit", what, cur_sp));
+    end else begin
+      check(switch_done_count == dones + 1, $sformatf("%s: SWITCH_DONE count", what));
+      check(cur_sp == target && clk_sp_now == target && timing == sp_timing[target], $sformatf(
+            "%s: SP%0d active, SP%0d expected", what, cur_sp, target));
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      string chan;
+      chan = $sformatf("%s ch%0d", what, c);
+      expect_cmd(c, CMD_PREAB, chan);
+      expect_cmd(c, CMD_SRE, chan);
+      expect_cmd(c, CMD_SRX, chan);
+      if (reason != REASON_EXIT) expect_switch_cmds(c, target, chan);
+      check(issued[c].size() == 0, $sformatf("%s: extra commands", chan));
+    end
+    $display("%0t: %s done", $time, what);
+    #1;
+    cfg.auto_step_down = 1'b0;
+    ports_idle = 1'b0;
+    wait_cycles($urandom_range(20, 1));
+  endtask
+
+  task automatic test_sr_stop_wake();
+    run_sr_reason(REASON_EXIT, 1'b0);
+    run_sr_reason(REASON_SWITCH, 1'b0);
+    run_sr_reason(REASON_STEP, 1'b0);
+    run_sr_reason(sr_reason_e'($urandom_range(2)), 1'b1);
+  endtask
+
   // SELF-REFRESH IDLE COUNT
   // Activity of one kind comes back before SR_IDLE idle cycles have passed,
   // so the count restarts each time and no entry may start.
@@ -1899,6 +2046,10 @@ module tb_fy_fsw;
       "sr_command_switch": begin
         run_init($urandom_range(2));
         test_sr_command_switch();
+      end
+      "sr_stop_wake": begin
+        run_init($urandom_range(2));
+        test_sr_stop_wake();
       end
       "sr_idle_restart": begin
         run_init($urandom_range(2));
