@@ -57,6 +57,8 @@ module fy_formal_mapq
       .adm_in_budget_i(adm_in_budget_i),
       .space_gen_o    (space_gen_o),
       .space_rt_o     (space_rt_o),
+      .spare_gen_o    (),
+      .spare_rt_o     (),
       .entry_o        (entry_o),
       .older_o        (older),
       .write_count_o  (write_count),

@@ -132,6 +132,8 @@ module fy_lpddrc
   // CHANNEL WIRES
   logic         [NUM_CHANNELS-1:0]                   space_gen;
   logic         [NUM_CHANNELS-1:0]                   space_rt;
+  logic         [NUM_CHANNELS-1:0]                   spare_gen;
+  logic         [NUM_CHANNELS-1:0]                   spare_rt;
   logic         [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t     [NUM_CHANNELS-1:0]                   adm;
   logic         [NUM_CHANNELS-1:0]                   adm_in_budget;
@@ -255,6 +257,8 @@ module fy_lpddrc
       .req_i          (req),
       .space_gen_i    (space_gen),
       .space_rt_i     (space_rt),
+      .spare_gen_i    (spare_gen),
+      .spare_rt_i     (spare_rt),
       .adm_valid_o    (adm_valid),
       .adm_o          (adm),
       .adm_in_budget_o(adm_in_budget)
@@ -305,6 +309,8 @@ module fy_lpddrc
         .adm_in_budget_i(adm_in_budget[c]),
         .space_gen_o    (space_gen[c]),
         .space_rt_o     (space_rt[c]),
+        .spare_gen_o    (spare_gen[c]),
+        .spare_rt_o     (spare_rt[c]),
         .entry_o        (entry),
         .older_o        (older),
         .write_count_o  (write_count),
@@ -596,10 +602,12 @@ module fy_lpddrc
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cover
     `FY_COVER(c_switch_ref_limit_wr_high,
               switch_busy && !ref_settle && g_channel[c].ref_urgent &&
-              (g_channel[c].write_count >= {1'b0, cfg.wr_high}), cclk_i, crst_n)
+              (g_channel[c].write_count >= {1'b0, cfg.wr_high}),
+              cclk_i, crst_n)
     `FY_COVER(c_rderr_last_read_switch,
               switch_busy && admit_stop && phy_rd_err_i[c] &&
-              (g_channel[c].read_count == (QUEUE_IDX_W + 1)'(1)), cclk_i, crst_n)
+              (g_channel[c].read_count == (QUEUE_IDX_W + 1)'(1)),
+              cclk_i, crst_n)
   end
 
 `ifndef SYNTHESIS
@@ -622,9 +630,8 @@ module fy_lpddrc
 
   if (RT_PORT < NUM_PORTS) begin : g_rt_cover
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rt_channel
-      `FY_COVER(c_rt_read_behind_over_budget,
-                rt_behind_over_budget(g_channel[c].entry, g_channel[c].u_mapq.dep, u_qos.in_budget),
-                cclk_i, crst_n)
+      `FY_COVER(c_rt_read_behind_over_budget, rt_behind_over_budget(
+                g_channel[c].entry, g_channel[c].u_mapq.dep, u_qos.in_budget), cclk_i, crst_n)
     end
   end
 

@@ -3,7 +3,8 @@ module fy_mapq
   import fy_pkg::*;
 #(
     parameter int unsigned DEPTH = QUEUE_DEPTH,
-    parameter int unsigned RT_PORT = MAX_PORTS  // MAX_PORTS means no real-time port
+    parameter int unsigned RT_PORT = MAX_PORTS,  // MAX_PORTS means no real-time port
+    parameter int unsigned OVER_MARGIN = DEPTH / 4  // entries kept free of over-budget admissions
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -17,6 +18,8 @@ module fy_mapq
     input  logic                                      adm_in_budget_i,
     output logic                                      space_gen_o,
     output logic                                      space_rt_o,
+    output logic                                      spare_gen_o,
+    output logic                                      spare_rt_o,
     // ENTRY STATE
     output queue_entry_t [      DEPTH-1:0]            entry_o,
     output logic         [      DEPTH-1:0][DEPTH-1:0] older_o,
@@ -124,8 +127,9 @@ module fy_mapq
   logic [   DEPTH-1:0] alloc;
 
   fy_mapq_alloc #(
-      .DEPTH  (DEPTH),
-      .RT_PORT(RT_PORT)
+      .DEPTH      (DEPTH),
+      .RT_PORT    (RT_PORT),
+      .OVER_MARGIN(OVER_MARGIN)
   ) u_alloc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -138,7 +142,9 @@ module fy_mapq
       .alloc_onehot_o  (alloc_onehot),
       .alloc_idx_o     (alloc_idx),
       .space_gen_o     (space_gen_o),
-      .space_rt_o      (space_rt_o)
+      .space_rt_o      (space_rt_o),
+      .spare_gen_o     (spare_gen_o),
+      .spare_rt_o      (spare_rt_o)
   );
 
   assign alloc = adm_valid_i ? alloc_onehot : '0;
@@ -221,10 +227,14 @@ module fy_mapq
 
   // URGENCY
   // Only an entry admitted within its port's budget keeps its deadline. The
-  // others are bounded by the queue wait alone and still inherit urgency.
+  // others are bounded by the queue wait alone and still inherit urgency. A
+  // real-time entry admitted within budget is urgent for as long as it is
+  // queued, whatever its deadline.
   logic [DEADLINE_W-1:0] adm_deadline;
+  logic                  adm_rt_budget;
 
-  assign adm_deadline = adm_in_budget_i ? adm_i.deadline : '0;
+  assign adm_deadline  = adm_in_budget_i ? adm_i.deadline : '0;
+  assign adm_rt_budget = adm_rt && adm_in_budget_i;
 
   fy_mapq_urgency #(
       .DEPTH(DEPTH)
@@ -239,6 +249,7 @@ module fy_mapq
       .alloc_onehot_i (alloc_onehot),
       .adm_write_i    (adm_i.write),
       .adm_deadline_i (adm_deadline),
+      .adm_rt_budget_i(adm_rt_budget),
       .dep_i          (dep),
       .urgent_o       (urgent)
   );

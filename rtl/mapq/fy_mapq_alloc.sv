@@ -4,6 +4,7 @@ module fy_mapq_alloc
 #(
     parameter int unsigned DEPTH = QUEUE_DEPTH,
     parameter int unsigned RT_PORT = MAX_PORTS,
+    parameter int unsigned OVER_MARGIN = DEPTH / 4,  // entries kept free of over-budget admissions
     localparam int unsigned IdxWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                   clk_i,
@@ -20,7 +21,9 @@ module fy_mapq_alloc
     output logic [      DEPTH-1:0] alloc_onehot_o,
     output logic [   IdxWidth-1:0] alloc_idx_o,
     output logic                   space_gen_o,
-    output logic                   space_rt_o
+    output logic                   space_rt_o,
+    output logic                   spare_gen_o,       // space with OVER_MARGIN entries left over
+    output logic                   spare_rt_o
 );
 
   `include "fy_assert.svh"
@@ -101,6 +104,8 @@ module fy_mapq_alloc
 
   assign space_rt_o = free_count_q >= need_rt;
   assign space_gen_o = free_count_q >= need_gen;
+  assign spare_rt_o = free_count_q >= need_rt + CountWidth'(OVER_MARGIN);
+  assign spare_gen_o = free_count_q >= need_gen + CountWidth'(OVER_MARGIN);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -121,6 +126,8 @@ module fy_mapq_alloc
   `FY_ASSERT(a_rt_leave_held, CountWidth'(rt_leave_count_i) <= rt_count_q, clk_i, rst_ni)
   `FY_ASSERT(a_alloc_onehot, $onehot0(alloc_onehot_o), clk_i, rst_ni)
   `FY_ASSERT(a_free_count_range, free_count_q <= CountWidth'(DEPTH), clk_i, rst_ni)
-  `FY_ASSERT_KNOWN(a_space_known, {space_gen_o, space_rt_o}, clk_i, rst_ni)
+  `FY_ASSERT_KNOWN(a_space_known, {space_gen_o, space_rt_o, spare_gen_o, spare_rt_o}, clk_i, rst_ni)
+  `FY_ASSERT(a_spare_in_space, (!spare_gen_o || space_gen_o) && (!spare_rt_o || space_rt_o), clk_i,
+             rst_ni)
 
 endmodule

@@ -14,6 +14,7 @@ module fy_mapq_urgency
     input  logic [     DEPTH-1:0]            alloc_onehot_i,
     input  logic                             adm_write_i,
     input  logic [DEADLINE_W-1:0]            adm_deadline_i,
+    input  logic                             adm_rt_budget_i,  // real-time port within budget
     input  logic [     DEPTH-1:0][DEPTH-1:0] dep_i,            // [i][j]: i waits on j
     output logic [     DEPTH-1:0]            urgent_o
 );
@@ -42,6 +43,7 @@ module fy_mapq_urgency
 
   // PER-ENTRY COUNTERS
   logic [DEPTH-1:0]                 has_deadline_q;
+  logic [DEPTH-1:0]                 rt_budget_q;
   logic [DEPTH-1:0][PhaseWidth-1:0] entry_phase_q;
   logic [DEPTH-1:0][DEADLINE_W-1:0] remaining_q;
   logic [DEPTH-1:0]                 has_wait_q;
@@ -56,12 +58,14 @@ module fy_mapq_urgency
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         has_deadline_q[i] <= 1'b0;
+        rt_budget_q[i]    <= 1'b0;
         entry_phase_q[i]  <= '0;
         remaining_q[i]    <= '0;
         has_wait_q[i]     <= 1'b0;
         wait_left_q[i]    <= '0;
       end else if (alloc[i]) begin
         has_deadline_q[i] <= adm_deadline_i != '0;
+        rt_budget_q[i]    <= adm_rt_budget_i;
         entry_phase_q[i]  <= phase_q;
         remaining_q[i]    <= adm_deadline_i;
         has_wait_q[i]     <= !adm_write_i && (queue_wait_i != '0);
@@ -76,7 +80,8 @@ module fy_mapq_urgency
       end
     end
 
-    assign own_urgent[i] = (has_deadline_q[i] && (remaining_q[i] < urgent_thresh_i)) ||
+    assign own_urgent[i] = rt_budget_q[i] ||
+        (has_deadline_q[i] && (remaining_q[i] < urgent_thresh_i)) ||
         (has_wait_q[i] && (wait_left_q[i] == '0));
   end
 
@@ -88,7 +93,8 @@ module fy_mapq_urgency
   logic [DEPTH-1:0] inherited;
   logic             adm_urgent;
 
-  assign adm_urgent = (adm_deadline_i != '0) && (adm_deadline_i < urgent_thresh_i);
+  assign adm_urgent = adm_rt_budget_i ||
+      ((adm_deadline_i != '0) && (adm_deadline_i < urgent_thresh_i));
 
   always_comb begin
     inherited = '0;
@@ -122,6 +128,12 @@ module fy_mapq_urgency
   // ASSERTIONS
   `FY_ASSERT(a_urgent_valid, (urgent_q & ~valid_i) == '0, clk_i, rst_ni)
   `FY_ASSERT_KNOWN(a_urgent_known, urgent_o, clk_i, rst_ni)
+  `FY_ASSERT(a_rt_budget_urgent, (valid_i & rt_budget_q & ~urgent_q) == '0, clk_i, rst_ni)
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_alloc_assert
+    `FY_ASSERT(a_rt_budget_urgent_at_alloc, alloc[i] && adm_rt_budget_i |=> urgent_q[i], clk_i,
+               rst_ni)
+  end
 
   // COVER POINTS
   `FY_COVER(c_urgency_inherited, (valid_i & inherited & ~own_urgent) != '0, clk_i, rst_ni)

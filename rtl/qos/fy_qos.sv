@@ -5,22 +5,24 @@ module fy_qos
     parameter int unsigned NUM_PORTS = MAX_PORTS,
     parameter int unsigned RT_PORT   = MAX_PORTS   // MAX_PORTS means no real-time port
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    // Only the admission enable and the urgency threshold are read here.
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the admission enable is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_cfg_t                                      cfg_i,
+    input ctrl_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  port_cfg_t [   NUM_PORTS-1:0]                   port_cfg_i,
-    input  logic                                           stop_i,
-    input  logic      [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_valid_i,
-    output logic      [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_ready_o,
-    input  mem_req_t  [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_i,
-    input  logic      [NUM_CHANNELS-1:0]                   space_gen_i,
-    input  logic      [NUM_CHANNELS-1:0]                   space_rt_i,
-    output logic      [NUM_CHANNELS-1:0]                   adm_valid_o,
-    output mem_req_t  [NUM_CHANNELS-1:0]                   adm_o,
-    output logic      [NUM_CHANNELS-1:0]                   adm_in_budget_o
+    input port_cfg_t [NUM_PORTS-1:0] port_cfg_i,
+    input logic stop_i,
+    input logic [NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_valid_i,
+    output logic [NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_ready_o,
+    input mem_req_t [NUM_PORTS-1:0][NUM_CHANNELS-1:0] req_i,
+    input logic [NUM_CHANNELS-1:0] space_gen_i,
+    input logic [NUM_CHANNELS-1:0] space_rt_i,
+    input logic [NUM_CHANNELS-1:0] spare_gen_i,  // space with the margin left free
+    input logic [NUM_CHANNELS-1:0] spare_rt_i,
+    output logic [NUM_CHANNELS-1:0] adm_valid_o,
+    output mem_req_t [NUM_CHANNELS-1:0] adm_o,
+    output logic [NUM_CHANNELS-1:0] adm_in_budget_o
 );
 
   `include "fy_assert.svh"
@@ -28,14 +30,13 @@ module fy_qos
   // REGISTERED CONFIGURATION
   // Starvation bounds reset to the largest value, so no request counts as
   // starved before the configuration has been loaded.
-  logic                        admit_q;
-  logic [DEADLINE_W-1:0]       urgent_thresh_q;
-  logic [ NUM_PORTS-1:0][ 7:0] weight_q;
-  logic [ NUM_PORTS-1:0][ 7:0] weight_m1_q;
-  logic [ NUM_PORTS-1:0][15:0] starve_m1_q;
-  logic [ NUM_PORTS-1:0][ 7:0] weight_d;
-  logic [ NUM_PORTS-1:0][ 7:0] weight_m1_d;
-  logic [ NUM_PORTS-1:0][15:0] starve_m1_d;
+  logic                       admit_q;
+  logic [NUM_PORTS-1:0][ 7:0] weight_q;
+  logic [NUM_PORTS-1:0][ 7:0] weight_m1_q;
+  logic [NUM_PORTS-1:0][15:0] starve_m1_q;
+  logic [NUM_PORTS-1:0][ 7:0] weight_d;
+  logic [NUM_PORTS-1:0][ 7:0] weight_m1_d;
+  logic [NUM_PORTS-1:0][15:0] starve_m1_d;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_cfg
     assign weight_d[p] = (port_cfg_i[p].weight == '0) ? 8'd1 : port_cfg_i[p].weight;
@@ -46,17 +47,15 @@ module fy_qos
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_q         <= 1'b0;
-      urgent_thresh_q <= '0;
-      weight_q        <= {NUM_PORTS{8'd1}};
-      weight_m1_q     <= '0;
-      starve_m1_q     <= '1;
+      admit_q     <= 1'b0;
+      weight_q    <= {NUM_PORTS{8'd1}};
+      weight_m1_q <= '0;
+      starve_m1_q <= '1;
     end else begin
-      admit_q         <= cfg_i.admit_en;
-      urgent_thresh_q <= cfg_i.urgent_thresh;
-      weight_q        <= weight_d;
-      weight_m1_q     <= weight_m1_d;
-      starve_m1_q     <= starve_m1_d;
+      admit_q     <= cfg_i.admit_en;
+      weight_q    <= weight_d;
+      weight_m1_q <= weight_m1_d;
+      starve_m1_q <= starve_m1_d;
     end
   end
 
@@ -107,7 +106,6 @@ module fy_qos
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .open_i         (open),
-        .urgent_thresh_i(urgent_thresh_q),
         .weight_i       (weight_q),
         .weight_m1_i    (weight_m1_q),
         .starve_m1_i    (starve_m1_q),
@@ -117,6 +115,8 @@ module fy_qos
         .req_i          (channel_req),
         .space_gen_i    (space_gen_i[c]),
         .space_rt_i     (space_rt_i[c]),
+        .spare_gen_i    (spare_gen_i[c]),
+        .spare_rt_i     (spare_rt_i[c]),
         .adm_valid_o    (adm_valid_o[c]),
         .adm_o          (adm_o[c]),
         .adm_in_budget_o(adm_in_budget_o[c])

@@ -5,25 +5,26 @@ module fy_qos_arb
     parameter int unsigned NUM_PORTS = MAX_PORTS,
     parameter int unsigned RT_PORT   = MAX_PORTS   // MAX_PORTS means no real-time port
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // REGISTERED CONFIGURATION
-    input  logic                            open_i,           // admission allowed this cycle
-    input  logic     [DEADLINE_W-1:0]       urgent_thresh_i,
-    input  logic     [ NUM_PORTS-1:0][ 7:0] weight_i,         // zero acts as one
-    input  logic     [ NUM_PORTS-1:0][ 7:0] weight_m1_i,
-    input  logic     [ NUM_PORTS-1:0][15:0] starve_m1_i,      // bound minus one
-    input  logic     [ NUM_PORTS-1:0]       in_budget_i,
+    input  logic                           open_i,          // admission allowed this cycle
+    input  logic     [NUM_PORTS-1:0][ 7:0] weight_i,        // zero acts as one
+    input  logic     [NUM_PORTS-1:0][ 7:0] weight_m1_i,
+    input  logic     [NUM_PORTS-1:0][15:0] starve_m1_i,     // bound minus one
+    input  logic     [NUM_PORTS-1:0]       in_budget_i,
     // REQUESTS
-    input  logic     [ NUM_PORTS-1:0]       req_valid_i,
-    output logic     [ NUM_PORTS-1:0]       grant_o,
-    input  mem_req_t [ NUM_PORTS-1:0]       req_i,
-    input  logic                            space_gen_i,
-    input  logic                            space_rt_i,
+    input  logic     [NUM_PORTS-1:0]       req_valid_i,
+    output logic     [NUM_PORTS-1:0]       grant_o,
+    input  mem_req_t [NUM_PORTS-1:0]       req_i,
+    input  logic                           space_gen_i,
+    input  logic                           space_rt_i,
+    input  logic                           spare_gen_i,     // space with the margin left free
+    input  logic                           spare_rt_i,
     // ADMITTED REQUEST
-    output logic                            adm_valid_o,
-    output mem_req_t                        adm_o,
-    output logic                            adm_in_budget_o   // port within budget at the grant
+    output logic                           adm_valid_o,
+    output mem_req_t                       adm_o,
+    output logic                           adm_in_budget_o  // port within budget at the grant
 );
 
   `include "fy_assert.svh"
@@ -41,22 +42,26 @@ module fy_qos_arb
   logic [NUM_PORTS-1:0] class_share;
   logic [NUM_PORTS-1:0] class_reload;
   logic [NUM_PORTS-1:0] class_over;
+  logic [NUM_PORTS-1:0] class_spare;
+  logic [NUM_PORTS-1:0] spare;
   logic [NUM_PORTS-1:0] candidates;
   logic                 budget_waiting;
   logic                 reload;
   logic [          7:0] deficit_q      [NUM_PORTS];
   logic [          7:0] deficit_d      [NUM_PORTS];
 
+  // Only the real-time port is urgent at admission, whenever it is within
+  // budget. Deadlines of general ports act in the queue alone, so their
+  // requests share the slots by deficit.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_class
     localparam bit IsRt = (p == RT_PORT);
 
     logic space;
-    logic late;
 
     assign space = IsRt ? space_rt_i : space_gen_i;
+    assign spare[p] = IsRt ? spare_rt_i : spare_gen_i;
     assign want[p] = req_valid_i[p] && open_i && space;
-    assign late = (req_i[p].deadline != '0) && (req_i[p].deadline < urgent_thresh_i);
-    assign urgent[p] = late && in_budget_i[p];
+    assign urgent[p] = IsRt && in_budget_i[p];
     assign has_deficit[p] = deficit_q[p] != '0;
   end
 
@@ -65,11 +70,15 @@ module fy_qos_arb
   assign class_share = want & in_budget_i & has_deficit;
   assign class_reload = want & in_budget_i;
   assign class_over = want & ~in_budget_i;
+  assign class_spare = class_over & spare;
 
   // A port within budget that waits for queue space keeps the slot from the
   // ports over budget, so the entries that leave collect until it fits.
   assign budget_waiting = (req_valid_i & in_budget_i) != '0;
 
+  // PRECEDENCE
+  // A port over budget is granted only while the queue keeps its margin of
+  // free entries, so a port within budget that arrives later finds one.
   always_comb begin
     reload = 1'b0;
     if (class_starved != '0) begin
@@ -82,7 +91,7 @@ module fy_qos_arb
       candidates = class_reload;
       reload     = 1'b1;
     end else if (!budget_waiting) begin
-      candidates = class_over;
+      candidates = class_spare;
     end else begin
       candidates = '0;
     end
@@ -228,7 +237,12 @@ module fy_qos_arb
   // ASSERTIONS
   `FY_ASSERT(a_one_grant, $onehot0(grant_o), clk_i, rst_ni)
   `FY_ASSERT(a_grant_wanted, (grant_o & ~want) == '0, clk_i, rst_ni)
-  `FY_ASSERT(a_no_idle_slot_lost, (want != '0) && !budget_waiting |-> grant_o != '0, clk_i, rst_ni)
+  `FY_ASSERT(a_no_idle_slot_lost, (class_spare != '0) && !budget_waiting |-> grant_o != '0, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_over_grant_margin, (grant_o & class_over & ~class_starved & ~spare) == '0, clk_i,
+             rst_ni)
+  `FY_ASSERT(a_spare_has_space, (!spare_gen_i || space_gen_i) && (!spare_rt_i || space_rt_i),
+             clk_i, rst_ni)
   `FY_ASSERT(a_budget_slot_used, (want & (in_budget_i | starved_q)) != '0 |-> grant_o != '0, clk_i,
              rst_ni)
   `FY_ASSERT(a_over_grant_idle, (grant_o & class_over & ~class_starved) != '0 |-> !budget_waiting,
@@ -246,5 +260,25 @@ module fy_qos_arb
                rst_ni)
     `FY_ASSERT(a_starved_waited, starved_q[p] |-> waited_q[p] != '0, clk_i, rst_ni)
   end
+
+  // The real-time port within budget goes first after starved ports, and no
+  // general deadline takes a slot from a port that holds deficit.
+  localparam bit HasRtPort = RT_PORT < NUM_PORTS;
+
+  logic rt_first;
+
+  if (HasRtPort) begin : g_rt_first
+    assign rt_first = want[RT_PORT] && in_budget_i[RT_PORT];
+
+    `FY_ASSERT(a_rt_budget_first, rt_first && (class_starved == '0) |-> grant_o[RT_PORT], clk_i,
+               rst_ni)
+  end else begin : g_no_rt_first
+    assign rt_first = 1'b0;
+  end
+
+  `FY_ASSERT(
+      a_share_before_deadline,
+      (class_share != '0) && (class_starved == '0) && !rt_first |-> (grant_o & class_share) != '0,
+      clk_i, rst_ni)
 
 endmodule

@@ -8,7 +8,7 @@ UNIT_MAPQ_RTL := rtl/common/fy_pkg.sv rtl/common/fy_ram_1r1w.sv rtl/mapq/fy_mapq
 	rtl/mapq/fy_mapq_age.sv rtl/mapq/fy_mapq_dep.sv rtl/mapq/fy_mapq_urgency.sv rtl/mapq/fy_mapq.sv
 UNIT_MAPQ_TB := dv/unit/mapq/tb_fy_mapq.sv
 UNIT_MAPQ_SEEDS ?= 1 2 3
-UNIT_MAPQ_TESTS := reuse retry random errors urgency full reset rowhit budget
+UNIT_MAPQ_TESTS := reuse retry random errors urgency full reset rowhit budget rt_urgent
 
 
 .PHONY: unit-mapq lint-mapq

@@ -16,6 +16,7 @@ module tb_fy_mapq;
   localparam int unsigned PoolSize = 6;
   localparam int unsigned DrainLimit = 4000;  // cycles for the queue to empty at the end
   localparam int unsigned ReuseLimit = 200;
+  localparam int unsigned OverMargin = DEPTH / 4;  // entries kept free of over-budget admissions
 
   typedef logic [DEPTH-1:0][DEPTH-1:0] matrix_t;
   typedef queue_entry_t [DEPTH-1:0] entries_t;
@@ -33,6 +34,8 @@ module tb_fy_mapq;
   logic                                   adm_in_budget;
   logic                                   space_gen;
   logic                                   space_rt;
+  logic                                   spare_gen;
+  logic                                   spare_rt;
   entries_t                               entry;
   matrix_t                                older;
   logic      [  QUEUE_IDX_W:0]            write_count;
@@ -64,6 +67,8 @@ module tb_fy_mapq;
       .adm_in_budget_i(adm_in_budget),
       .space_gen_o    (space_gen),
       .space_rt_o     (space_rt),
+      .spare_gen_o    (spare_gen),
+      .spare_rt_o     (spare_rt),
       .entry_o        (entry),
       .older_o        (older),
       .write_count_o  (write_count),
@@ -134,6 +139,7 @@ module tb_fy_mapq;
       longint unsigned       seq;         // admission order
       longint unsigned       adm_cycle;
       int unsigned           deadline;
+      bit                    rt_budget;   // real-time port within budget
       int unsigned           wait_bound;
       logic [AXI_DATA_W-1:0] data;
       logic [AXI_STRB_W-1:0] strb;
@@ -173,6 +179,8 @@ module tb_fy_mapq;
     int unsigned                      full_cycles;
     int unsigned                      reserve_cycles;
     int unsigned                      held_cycles;
+    int unsigned                      margin_cycles;
+    int unsigned                      rt_budget_urgent;
     int unsigned                      checks;
     int unsigned                      hit_checks;  // valid entries seen as row hits
 
@@ -196,6 +204,8 @@ module tb_fy_mapq;
       full_cycles = 0;
       reserve_cycles = 0;
       held_cycles = 0;
+      margin_cycles = 0;
+      rt_budget_urgent = 0;
       checks = 0;
       hit_checks = 0;
       reset();
@@ -274,12 +284,14 @@ module tb_fy_mapq;
     endfunction
 
     // A read with a wait bound B admitted in cycle N counts as waiting from
-    // cycle N + B on, and is urgent one cycle later.
+    // cycle N + B on, and is urgent one cycle later. A real-time entry
+    // admitted within budget is urgent throughout.
     function bit own_urgent(input int unsigned i, input longint unsigned c,
                             input int unsigned thresh);
       bit by_deadline;
       bit by_wait;
 
+      if (slot[i].rt_budget) return 1'b1;
       by_deadline = (slot[i].deadline != 0) && (remaining(i, c) < thresh);
       by_wait = !slot[i].write && (slot[i].wait_bound != 0) &&
           (c >= slot[i].adm_cycle + 64'(slot[i].wait_bound));
@@ -368,13 +380,15 @@ module tb_fy_mapq;
     endfunction
 
     function void check_space(input bit adm_now, input int unsigned reserve, input logic gen,
-                              input logic rt);
+                              input logic rt, input logic gen_spare, input logic rt_spare);
       int unsigned free;
       int unsigned need;
       int unsigned held;
       int unsigned reserve_left;
       bit expect_gen;
       bit expect_rt;
+      bit expect_gen_spare;
+      bit expect_rt_spare;
 
       // Entries of the real-time port count against its reserve.
       free = free_count();
@@ -386,12 +400,25 @@ module tb_fy_mapq;
       reserve_left = (!HasRt || held >= reserve) ? 0 : reserve - held;
       expect_rt = free >= need;
       expect_gen = free >= need + reserve_left;
+      expect_rt_spare = free >= need + OverMargin;
+      expect_gen_spare = free >= need + reserve_left + OverMargin;
       if ((rt !== expect_rt) || (gen !== expect_gen)) begin
         messages.push_back(
             $sformatf(
             "space gen %b rt %b with %0d free, expected %b %b", gen, rt, free, expect_gen, expect_rt
             ));
       end
+      if ((rt_spare !== expect_rt_spare) || (gen_spare !== expect_gen_spare)) begin
+        messages.push_back($sformatf(
+                           "spare gen %b rt %b with %0d free, expected %b %b",
+                           gen_spare,
+                           rt_spare,
+                           free,
+                           expect_gen_spare,
+                           expect_rt_spare
+                           ));
+      end
+      margin_cycles += (expect_gen && !expect_gen_spare) ? 1 : 0;
       full_cycles += (free == 0) ? 1 : 0;
       reserve_cycles += (expect_rt && !expect_gen) ? 1 : 0;
       held_cycles += (HasRt && expect_gen && (free < need + reserve)) ? 1 : 0;
@@ -425,6 +452,7 @@ module tb_fy_mapq;
       bit next_urgent[DEPTH];
       dram_addr_t block;
       int unsigned deadline;
+      bit rt_budget;
       int n;
 
       // row hits, from last cycle's row command and the live table
@@ -467,6 +495,7 @@ module tb_fy_mapq;
       n = -1;
       block = decode(in.req.baddr, cfg.hash_en);
       deadline = in.in_budget ? 32'(in.req.deadline) : 0;
+      rt_budget = HasRt && in.in_budget && (in.req.port == PORT_W'(RT_PORT));
       if (in.adm) begin
         bit any_dep;
 
@@ -485,7 +514,8 @@ module tb_fy_mapq;
             masked_leaves += (same && leave[j]) ? 1 : 0;
           end
           dep_admissions += any_dep ? 1 : 0;
-          next_urgent[n] = (deadline != 0) && (deadline < 32'(cfg.urgent_thresh));
+          next_urgent[n] = rt_budget || ((deadline != 0) && (deadline < 32'(cfg.urgent_thresh)));
+          rt_budget_urgent += rt_budget ? 1 : 0;
           deadlines_kept += (deadline != 0) ? 1 : 0;
           deadlines_dropped += ((in.req.deadline != 0) && !in.in_budget) ? 1 : 0;
         end
@@ -540,6 +570,7 @@ module tb_fy_mapq;
         slot[n].seq = next_seq++;
         slot[n].adm_cycle = c;
         slot[n].deadline = deadline;
+        slot[n].rt_budget = rt_budget;
         slot[n].wait_bound = 32'(cfg.queue_wait_bound);
         slot[n].data = in.req.data;
         slot[n].strb = in.req.strb;
@@ -822,7 +853,7 @@ module tb_fy_mapq;
     check_now();
     drive(in);
     #(SettleDelay);
-    model.check_space(in.adm, int'(cfg.rt_reserve), space_gen, space_rt);
+    model.check_space(in.adm, int'(cfg.rt_reserve), space_gen, space_rt, spare_gen, spare_rt);
     if (in.col) begin
       model.check_pick(in.col_idx);
     end
@@ -846,7 +877,7 @@ module tb_fy_mapq;
     check_now();
     drive(in);
     #(SettleDelay);
-    model.check_space(in.adm, int'(cfg.rt_reserve), space_gen, space_rt);
+    model.check_space(in.adm, int'(cfg.rt_reserve), space_gen, space_rt, spare_gen, spare_rt);
     if (in.col) begin
       model.check_pick(in.col_idx);
     end
@@ -1248,6 +1279,50 @@ module tb_fy_mapq;
     end
   endtask
 
+  // DIRECTED: REAL-TIME URGENCY
+  // At the reset values of URGENCY, real-time reads admitted within budget
+  // with no deadline and with the longest deadline are urgent from the
+  // cycle after admission and stay urgent. A real-time read over budget, a
+  // general write over budget and a general read within budget behind it,
+  // all without a deadline, stay calm.
+  task automatic run_rt_urgent();
+    cycle_in_t   idle;
+    mem_req_t    req;
+    int unsigned waited;
+
+    idle = '{default: '0};
+    for (int k = 1; k < 4; k++) begin
+      pool[k] = pool[0] ^ BURST_ADDR_W'(16 * k);
+    end
+    for (int k = 0; k < 5; k++) begin
+      req = budget_request(k == 3, (k < 3) ? k : 3, (k == 1) ? 255 : 0);
+      req.port = (HasRt && k < 3) ? PORT_W'(RT_PORT) : '0;
+      budget_admit(req, !(k inside {2, 3}));
+    end
+    for (int check = 0; check < 2; check++) begin
+      for (int k = 0; k < 5; k++) begin
+        if (entry[k].urgent !== (HasRt && k < 2)) begin
+          error($sformatf(
+                "entry %0d urgent %b %0d cycles after its admission",
+                k,
+                entry[k].urgent,
+                5 - k + check * 300
+                ));
+        end
+      end
+      repeat (300) step(idle);
+    end
+
+    waited = 0;
+    while (!model.drained() && (waited < ReuseLimit)) begin
+      step(model.schedule(100, cycle, eligible_now()));
+      waited++;
+    end
+    if (!model.drained()) begin
+      error("real-time urgency case did not drain");
+    end
+  endtask
+
   // MAIN
   initial begin
     cycle_in_t idle;
@@ -1299,6 +1374,10 @@ module tb_fy_mapq;
         cfg.urgent_thresh = 3;
         cfg.queue_wait_bound = 16'd100;
       end
+      "rt_urgent": begin
+        cfg.urgent_thresh = 4;
+        cfg.queue_wait_bound = 16'd1024;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("test %s depth %0d rt_port %0d hash %0d thresh %0d wait %0d reserve %0d", test_name,
@@ -1318,6 +1397,9 @@ module tb_fy_mapq;
     end else if (test_name == "budget") begin
       model.err_percent = 0;
       run_budget();
+    end else if (test_name == "rt_urgent") begin
+      model.err_percent = 0;
+      run_rt_urgent();
     end else begin
       run_random();
     end
@@ -1335,6 +1417,8 @@ module tb_fy_mapq;
              model.held_cycles);
     $display("deadlines kept within budget %0d, dropped over budget %0d", model.deadlines_kept,
              model.deadlines_dropped);
+    $display("cycles with space but not the margin %0d, real-time admissions within budget %0d",
+             model.margin_cycles, model.rt_budget_urgent);
 
     // the run must have exercised what it is named for
     if ((model.admitted == 0) ||
@@ -1347,10 +1431,10 @@ module tb_fy_mapq;
             ));
     end
     if ((model.dep_admissions == 0) ||
-        (!(test_name inside {"retry", "budget"}) && (model.masked_leaves == 0))) begin
+        (!(test_name inside {"retry", "budget", "rt_urgent"}) && (model.masked_leaves == 0))) begin
       error("no dependent admission or no leave in an admission cycle was seen");
     end
-    if (!(test_name inside {"reuse", "retry", "budget"}) &&
+    if (!(test_name inside {"reuse", "retry", "budget", "rt_urgent"}) &&
         ((model.rearms == 0) || (model.quick_reuse == 0))) begin
       error("no re-arm or no entry reuse in the next cycle was seen");
     end
@@ -1368,6 +1452,12 @@ module tb_fy_mapq;
     end
     if ((test_name == "full") && HasRt && (model.held_cycles == 0)) begin
       error("full test never gave general space through real-time entries held");
+    end
+    if ((test_name == "full") && (model.margin_cycles == 0)) begin
+      error("full test never had space without the margin");
+    end
+    if ((test_name == "rt_urgent") && HasRt && (model.rt_budget_urgent != 2)) begin
+      error("rt_urgent test did not admit two real-time reads within budget");
     end
     if ((test_name == "reset") && (resets_done == 0)) begin
       error("reset test saw no reset");

@@ -6,9 +6,9 @@ UNIT_QOS_RTL := rtl/common/fy_pkg.sv rtl/qos/fy_qos_bucket.sv rtl/qos/fy_qos_arb
 UNIT_QOS_TB := dv/unit/qos/tb_fy_qos.sv
 UNIT_QOS_SEEDS ?= 1 2 3 4
 UNIT_QOS_P4_TESTS := reset share_ch0 share_both share_space share_regulated weights starve \
-	starve_tight
+	starve_tight urgent_share over_margin
 UNIT_QOS_P3RT_TESTS := reset weights starve starve_tight rt_over_budget rt_rate rt_share \
-	rt_space_wait
+	rt_space_wait rt_any_deadline
 
 .PHONY: unit-qos
 

@@ -40,6 +40,8 @@ module tb_fy_qos;
   mem_req_t  [   NUM_PORTS-1:0][NUM_CHANNELS-1:0] req;
   logic      [NUM_CHANNELS-1:0]                   space_gen;
   logic      [NUM_CHANNELS-1:0]                   space_rt;
+  logic      [NUM_CHANNELS-1:0]                   spare_gen;
+  logic      [NUM_CHANNELS-1:0]                   spare_rt;
   logic      [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t  [NUM_CHANNELS-1:0]                   adm;
   logic      [NUM_CHANNELS-1:0]                   adm_in_budget;
@@ -58,6 +60,8 @@ module tb_fy_qos;
       .req_i          (req),
       .space_gen_i    (space_gen),
       .space_rt_i     (space_rt),
+      .spare_gen_i    (spare_gen),
+      .spare_rt_i     (spare_rt),
       .adm_valid_o    (adm_valid),
       .adm_o          (adm),
       .adm_in_budget_o(adm_in_budget)
@@ -77,10 +81,12 @@ module tb_fy_qos;
   int unsigned cycles = 100000;
   int unsigned space_percent[NUM_CHANNELS];
   int unsigned space_rt_extra_percent = 50;
+  int unsigned spare_percent[NUM_CHANNELS];  // of the cycles with space, margin also free
   int unsigned stop_percent = 0;  // chance per cycle that a stop window starts
   int unsigned admit_toggle_percent = 0;
   int unsigned reset_percent = 0;  // chance per cycle that a reset starts
   int unsigned deadline_percent[NUM_PORTS];
+  int unsigned deadline_max[NUM_PORTS];
   mode_e mode[NUM_PORTS][NUM_CHANNELS];
   int unsigned valid_percent[NUM_PORTS][NUM_CHANNELS];
   int unsigned mode_period = 0;  // cycles between new traffic mixes, zero never
@@ -101,14 +107,14 @@ module tb_fy_qos;
     mem_req_t req;
 
     function new(input int unsigned port, input int unsigned channel, input bit read_only,
-                 input int unsigned deadline_chance);
+                 input int unsigned deadline_chance, input int unsigned deadline_top);
       req.write = read_only ? 1'b0 : 1'($urandom_range(1));
       req.port = PORT_W'(port);
       req.baddr = BURST_ADDR_W'({$urandom, $urandom});
       req.baddr[3] = 1'(channel);
       req.slot = ROB_SLOT_W'($urandom);
-      req.deadline = ($urandom_range(99) < deadline_chance) ? DEADLINE_W'($urandom_range(1, 12)) :
-          '0;
+      req.deadline = ($urandom_range(99) < deadline_chance) ?
+          DEADLINE_W'($urandom_range(1, deadline_top)) : '0;
       req.strb = AXI_STRB_W'($urandom);
       for (int w = 0; w < AXI_DATA_W / 32; w++) begin
         req.data[w*32+:32] = $urandom;
@@ -123,7 +129,6 @@ module tb_fy_qos;
   int unsigned burst_q[NUM_PORTS];
   int unsigned starve_m1_q[NUM_PORTS];
   bit admit_q;
-  int unsigned thresh_q;
   int unsigned waited[NUM_PORTS][NUM_CHANNELS];  // cycles, as the design counts them
   bit starved[NUM_PORTS][NUM_CHANNELS];
   int unsigned grantable_wait[NUM_PORTS][NUM_CHANNELS];  // cycles the request could have gone
@@ -140,6 +145,7 @@ module tb_fy_qos;
   int unsigned budget_flag_count[2];  // admissions flagged over and within budget
   int unsigned starved_over_count = 0;  // rule 1 grants while over budget
   int unsigned withheld_count = 0;  // slots kept from ports over budget
+  int unsigned margin_count = 0;  // slots kept from ports over budget for the margin
   int unsigned worst_wait = 0;
   int unsigned worst_bound = 0;
   int unsigned resets_done = 0;
@@ -165,8 +171,7 @@ module tb_fy_qos;
         taken[p][c] = 1'b0;
       end
     end
-    admit_q  = 1'b0;
-    thresh_q = 0;
+    admit_q = 1'b0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       expect_valid[c] = 1'b0;
     end
@@ -174,6 +179,10 @@ module tb_fy_qos;
 
   function automatic bit port_space(input int unsigned p, input int unsigned c);
     return (p == RT_PORT) ? space_rt[c] : space_gen[c];
+  endfunction
+
+  function automatic bit port_spare(input int unsigned p, input int unsigned c);
+    return (p == RT_PORT) ? spare_rt[c] : spare_gen[c];
   endfunction
 
   // CHECK AND MODEL UPDATE
@@ -207,6 +216,7 @@ module tb_fy_qos;
       bit          urgent                [NUM_PORTS];
       bit          budget_waiting = 1'b0;
       bit          over_wanted = 1'b0;
+      bit          over_spare = 1'b0;
       int unsigned granted = NUM_PORTS;
       int unsigned count = 0;
       int unsigned top_class = 4;
@@ -234,18 +244,25 @@ module tb_fy_qos;
 
       // classes of this cycle
       // A port over budget gets no slot while a port within budget has a
-      // request for the channel, with or without queue space.
+      // request for the channel, with or without queue space, nor while the
+      // queue holds no more than its margin. Only the real-time port is
+      // urgent, whenever it is within budget. The deadline of a general
+      // port plays no part in admission.
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (req_valid[p][c] && in_budget[p]) budget_waiting = 1'b1;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         int unsigned cls;
+        bit          spare;
         want[p] = req_valid[p][c] && open && port_space(p, c);
-        urgent[p] = in_budget[p] && (req[p][c].deadline != 0) &&
-            (int'(req[p][c].deadline) < int'(thresh_q));
+        spare = port_spare(p, c);
+        urgent[p] = in_budget[p] && (p == RT_PORT);
         cls = starved[p][c] ? 0 : urgent[p] ? 1 : in_budget[p] ? 2 : 3;
         if (want[p] && cls == 3) over_wanted = 1'b1;
-        if (want[p] && cls < top_class && !(cls == 3 && budget_waiting)) top_class = cls;
+        if (want[p] && cls == 3 && spare) over_spare = 1'b1;
+        if (want[p] && cls < top_class && !(cls == 3 && (budget_waiting || !spare))) begin
+          top_class = cls;
+        end
         if (req_ready[p][c]) begin
           count++;
           granted = p;
@@ -266,6 +283,9 @@ module tb_fy_qos;
                 c,
                 granted
                 ));
+        end else if (grant_class == 3 && !port_spare(granted, c)) begin
+          error($sformatf(
+                "channel %0d granted port %0d over budget with the margin not free", c, granted));
         end else if (grant_class != top_class) begin
           error($sformatf(
                 "channel %0d granted port %0d of class %0d while class %0d waited",
@@ -291,6 +311,7 @@ module tb_fy_qos;
         error($sformatf("channel %0d left a wanted slot idle", c));
       end
       if (top_class == 4 && over_wanted && budget_waiting) withheld_count++;
+      if (top_class == 4 && over_wanted && !over_spare && !budget_waiting) margin_count++;
       expect_valid[c] = granted < NUM_PORTS;
 
       // starvation counters and bound
@@ -336,8 +357,7 @@ module tb_fy_qos;
     end
 
     // registered configuration
-    admit_q  = cfg.admit_en;
-    thresh_q = 32'(cfg.urgent_thresh);
+    admit_q = cfg.admit_en;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rate_q[p] = 32'(port_cfg[p].rate);
       burst_q[p] = 32'(port_cfg[p].burst);
@@ -373,7 +393,7 @@ module tb_fy_qos;
                   99
               ) < valid_percent[p][c]) begin
             port_request item;
-            item = new(p, c, p == RT_PORT, deadline_percent[p]);
+            item = new(p, c, p == RT_PORT, deadline_percent[p], deadline_max[p]);
             req[p][c] = item.req;
             req_valid[p][c] = 1'b1;
           end
@@ -386,6 +406,8 @@ module tb_fy_qos;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       space_gen[c] = $urandom_range(99) < space_percent[c];
       space_rt[c]  = space_gen[c] || ($urandom_range(99) < space_rt_extra_percent);
+      spare_gen[c] = space_gen[c] && ($urandom_range(99) < spare_percent[c]);
+      spare_rt[c]  = space_rt[c] && (spare_gen[c] || ($urandom_range(99) < spare_percent[c]));
     end
     if (stop_left > 0) begin
       stop_left--;
@@ -431,6 +453,11 @@ module tb_fy_qos;
       set_port(p, rates[$urandom_range(5)], bursts[$urandom_range(4)], $urandom_range(8),
                $urandom_range(1, 120));
     end
+    // The real-time port needs a budget to be urgent at all.
+    if (RT_PORT < NUM_PORTS) begin
+      set_port(RtIndex, $urandom_range(32'h0020, 32'h0200), bursts[$urandom_range(1, 4)],
+               $urandom_range(8), $urandom_range(1, 120));
+    end
     randomize_modes();
     mode_period = 2000;
     cfg.urgent_thresh = DEADLINE_W'($urandom_range(2, 10));
@@ -442,6 +469,7 @@ module tb_fy_qos;
     admit_toggle_percent = 2;
     reset_percent = 1;
     for (int p = 0; p < NUM_PORTS; p++) deadline_percent[p] = 40;
+    for (int c = 0; c < NUM_CHANNELS; c++) spare_percent[c] = $urandom_range(30, 100);
   endfunction
 
   function automatic void saturate_all(input int unsigned channel_mask);
@@ -460,9 +488,11 @@ module tb_fy_qos;
       port_cfg[p] = '0;
       set_port(p, 32'h0100, 64, 1, 256);
       deadline_percent[p] = 0;
+      deadline_max[p] = 12;
     end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       space_percent[c] = 100;
+      spare_percent[c] = 100;
     end
     space_rt_extra_percent = 0;
     saturate_all(32'b11);
@@ -503,6 +533,38 @@ module tb_fy_qos;
         for (int p = 0; p < NUM_PORTS; p++) begin
           set_port(p, 32'h0400, 64, p + 1, 4096);
         end
+        // A real-time port within budget would go first, so it stays idle.
+        if (RT_PORT < NUM_PORTS) begin
+          for (int c = 0; c < NUM_CHANNELS; c++) mode[RtIndex][c] = MODE_OFF;
+        end
+        measure_start = 100;
+      end
+      "urgent_share": begin
+        // Ports 0 to 2 stay within budget with urgent deadlines on every
+        // request, and the queue has space in 30% of the cycles. The share
+        // port has no deadline and equal weight, so it is owed a quarter of
+        // the slots.
+        saturate_all(32'b01);
+        cfg.urgent_thresh = DEADLINE_W'(13);
+        for (int p = 0; p < NUM_PORTS - 1; p++) begin
+          set_port(p, 32'h0400, 64, 1, 4096);
+          deadline_percent[p] = 100;
+        end
+        set_port(share_port, 32'h0400, 64, 1, 4096);
+        space_percent[0] = 30;
+        measure_start = 100;
+      end
+      "over_margin": begin
+        // Ports 0 to 2 run over budget. The margin is free in 40% of the
+        // cycles with space, and only then may they take an idle slot.
+        saturate_all(32'b01);
+        for (int p = 0; p < NUM_PORTS - 1; p++) begin
+          set_port(p, 32'h0010, 64, 1, 4096);
+        end
+        set_port(share_port, 32'h0040, 64, 1, 4096);
+        mode[share_port][0] = MODE_RANDOM;
+        valid_percent[share_port][0] = 20;
+        spare_percent[0] = 40;
         measure_start = 100;
       end
       "starve_tight": begin
@@ -520,7 +582,7 @@ module tb_fy_qos;
         end
         set_port(NUM_PORTS - 1, 0, 0, 1, 50);
       end
-      "rt_over_budget", "rt_rate", "rt_share", "rt_space_wait": begin
+      "rt_over_budget", "rt_rate", "rt_share", "rt_space_wait", "rt_any_deadline": begin
         if (RT_PORT >= NUM_PORTS) begin
           $display("TEST FAILED: %s needs a real-time port", test_name);
           $fatal(1, "no real-time port");
@@ -547,12 +609,21 @@ module tb_fy_qos;
           set_port(RtIndex, 32'h0020, 64, 1, 4096);
           space_percent[0] = 30;
           space_rt_extra_percent = 100;
-        end else if (test_name == "rt_rate") begin
+        end else if (test_name == "rt_rate" || test_name == "rt_any_deadline") begin
           for (int p = 0; p < NUM_PORTS; p++) begin
             set_port(p, 32'h0400, 64, 1, 100);
           end
           set_port(RtIndex, RtRate, 8, 1, 100);
           measure_start = 100;
+          if (test_name == "rt_any_deadline") begin
+            // Real-time deadlines over their whole range, none included,
+            // against general requests that are all urgent by deadline.
+            deadline_percent[RtIndex] = 70;
+            deadline_max[RtIndex] = 255;
+            for (int p = 0; p < NUM_PORTS; p++) begin
+              if (p != RtIndex) deadline_percent[p] = 100;
+            end
+          end
         end else begin
           // Channel 0 alone, as the victim, aggressor and real-time port of
           // the isolation test, with the real-time port at half the channel.
@@ -633,8 +704,13 @@ module tb_fy_qos;
 
     case (test_name)
       "random": begin
+        // Without a real-time port no request is urgent at admission.
         for (int k = 0; k < 4; k++) begin
-          if (class_count[k] == 0) error($sformatf("grant class %0d never seen", k));
+          if (k == 1 && RT_PORT >= NUM_PORTS) begin
+            if (class_count[k] != 0) error("urgent grant without a real-time port");
+          end else if (class_count[k] == 0) begin
+            error($sformatf("grant class %0d never seen", k));
+          end
         end
         if (resets_done == 0 || reset_grants == 0) error("no reset followed by traffic");
         if (budget_flag_count[0] == 0 || budget_flag_count[1] == 0) begin
@@ -650,13 +726,14 @@ module tb_fy_qos;
       "share_space": check_share(1'b1);
       "weights": begin
         int unsigned weight_sum = 0;
-        for (int p = 0; p < NUM_PORTS; p++) weight_sum += p + 1;
+        for (int p = 0; p < NUM_PORTS; p++) weight_sum += (p == RT_PORT) ? 0 : p + 1;
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           int unsigned total = 0;
           for (int p = 0; p < NUM_PORTS; p++) total += grants[p][c];
           for (int p = 0; p < NUM_PORTS; p++) begin
             real share;
             real expected;
+            if (p == RT_PORT) continue;
             share = real'(grants[p][c]) / real'(total);
             expected = real'(p + 1) / real'(weight_sum);
             $display("channel %0d port %0d share %.4f, weight share %.4f", c, p, share, expected);
@@ -710,7 +787,13 @@ module tb_fy_qos;
         if (withheld_count == 0) error("no slot was kept from the real-time port over budget");
         if (over_grants == 0) error("the real-time port was never granted over budget");
       end
-      "rt_rate": begin
+      "urgent_share": check_share(1'b1);
+      "over_margin": begin
+        $display("slots kept from ports over budget for the margin %0d", margin_count);
+        if (margin_count == 0) error("no slot was kept from a port over budget for the margin");
+        if (class_count[3] == 0) error("no grant over budget");
+      end
+      "rt_rate", "rt_any_deadline": begin
         // The general ports take every other slot, so the urgent real-time
         // port gets its rate and never more than its burst beyond it.
         int unsigned total;
