@@ -132,6 +132,35 @@ class fy_rt_watch;
   endfunction
 endclass
 
+// AR PACING OF THE REAL-TIME PORT
+// A bucket of burst beats that gains rate beats per cycle and pays the beats
+// of each read at its AR handshake, so the reads accepted in any n cycles
+// carry at most burst + rate * (n - 1) beats.
+class fy_rt_pacer;
+  real burst;  // beats
+  real rate;  // beats per cycle
+  real level;
+  real last_cycle;
+
+  function new(real burst, real rate);
+    this.burst = burst;
+    this.rate = rate;
+    level = burst;
+    last_cycle = 0;
+  endfunction
+
+  function real level_at(real cycle);
+    real value;
+    value = level + rate * (cycle - last_cycle);
+    return value > burst ? burst : value;
+  endfunction
+
+  function void take(real cycle, int beats);
+    level = level_at(cycle) - real'(beats);
+    last_cycle = cycle;
+  endfunction
+endclass
+
 // Frame of the P3RT and power-state tests. Port 2 of P3RT is the real-time
 // port. It is programmed as a display controller would program it:
 //   ARUSER 6, a deadline 96 cycles after admission, with URGENCY.THRESH 8,
@@ -140,6 +169,12 @@ endclass
 //   RT_LIMIT 32 beats, two reads of 16 beats accepted at a time,
 //   PAGE.RT_RESERVE 8 queue entries,
 //   QoS of every port at its reset values.
+// With reset_settings set, URGENCY and PAGE keep their reset values
+// (THRESH 4, QUEUE_WAIT 1024, RT_RESERVE 0) and only RT_LIMIT is written.
+// Each real-time read then takes the next 4 KB page of 256 from 0x02000000,
+// starts at the page base and draws its ARUSER from 0 to 255 and its ARID
+// from 0 to 7, and the general ports issue 2-beat bursts anywhere in the
+// 4 GB space.
 class fy_test_rt extends fy_test_perf;
   localparam int RtPort = 2;
   localparam real LatencyLimit = 300.0;  // controller cycles at SP0
@@ -150,6 +185,13 @@ class fy_test_rt extends fy_test_perf;
   localparam logic [31:0] StatusWmTimeout = 32'h80;
   localparam logic [15:0] RtBudgetRate = 16'h0080;  // half a token per cycle
   localparam logic [15:0] RtBudgetBurst = 16'd128;
+  localparam longint RtStartCycles = 300;  // QoS writes to the first read, reset settings
+  localparam logic [AXI_ADDR_W-1:0] RtPageBase = 32'h0200_0000;
+  localparam int RtPageCount = 256;
+  localparam real PacerBurst = 96.0;  // beats, QOS_BURST less RT_LIMIT
+  localparam real PacerRate = 0.49;  // beats per cycle, below QOS_RATE
+  localparam int unsigned PairReads = 32;  // outstanding per general port
+  localparam int unsigned PairWrites = 24;
 
   // DISPLAY PORT SETTINGS
   int unsigned rt_deadline = 6;
@@ -157,6 +199,13 @@ class fy_test_rt extends fy_test_perf;
   int unsigned queue_wait = 1024;
   int unsigned rt_limit = 32;
   int unsigned rt_reserve = 8;
+  bit reset_settings = 0;
+  fy_rt_pacer pacer;  // paces the AR handshakes of rt_stream when set
+
+  // LATENCY BUDGET
+  int unsigned drain_cycles;
+  int unsigned t_rtw;
+  int unsigned t_wtr;
 
   fy_rt_watch watch;
   fy_axi_txn rt_reads[$];
@@ -176,9 +225,18 @@ class fy_test_rt extends fy_test_perf;
     return env.num_ports == 3 && env.read_only[RtPort];
   endfunction
 
+  function void use_reset_settings();
+    reset_settings = 1;
+    urgency_thresh = 4;
+    queue_wait = 1024;
+    rt_reserve = 0;
+  endfunction
+
   task program_display();
-    env.reg_write(REG_URGENCY, {16'(queue_wait), 8'h0, 8'(urgency_thresh)});
-    env.reg_write(REG_PAGE, {18'h0, 6'(rt_reserve), 8'h0});
+    if (!reset_settings) begin
+      env.reg_write(REG_URGENCY, {16'(queue_wait), 8'h0, 8'(urgency_thresh)});
+      env.reg_write(REG_PAGE, {18'h0, 6'(rt_reserve), 8'h0});
+    end
     env.reg_write(RegRtLimit, 32'(rt_limit));
   endtask
 
@@ -193,9 +251,13 @@ class fy_test_rt extends fy_test_perf;
         end
       end
     end
-    for (int bank = 0; bank < 4; bank++) begin
-      for (int column = 0; column < 4; column++) begin
-        rt_pages.push_back({16'h0300, 2'(bank), 2'(column), 12'h000});
+    if (reset_settings) begin
+      for (int k = 0; k < RtPageCount; k++) rt_pages.push_back(RtPageBase + 32'(4096 * k));
+    end else begin
+      for (int bank = 0; bank < 4; bank++) begin
+        for (int column = 0; column < 4; column++) begin
+          rt_pages.push_back({16'h0300, 2'(bank), 2'(column), 12'h000});
+        end
       end
     end
     env.bringup();
@@ -204,16 +266,16 @@ class fy_test_rt extends fy_test_perf;
     watch = new(env);
     watch.run();
     if (is_p3rt()) program_display();
-    fill_pages(rt_pages);
+    fill_pages(rt_pages, reset_settings ? 512 : 4096);
   endtask
 
-  // Writes whole pages through the general ports and waits for their B, so
-  // it can run beside streams, unlike env.fill.
-  task fill_pages(logic [AXI_ADDR_W-1:0] pages[$]);
+  // Writes the first bytes of every page through the general ports and
+  // waits for their B, so it can run beside streams, unlike env.fill.
+  task fill_pages(logic [AXI_ADDR_W-1:0] pages[$], int bytes = 4096);
     fy_axi_txn txns[$];
     fy_axi_txn txn;
     foreach (pages[k]) begin
-      for (int offset = 0; offset < 4096; offset += 512) begin
+      for (int offset = 0; offset < bytes; offset += 512) begin
         txn = new();
         txn.write = 1;
         txn.id = 6'h3E;
@@ -237,9 +299,28 @@ class fy_test_rt extends fy_test_perf;
     txn.write = 0;
     txn.id = id;
     txn.len = AXI_LEN_W'(beats - 1);
-    txn.user = AXI_USER_W'(rt_deadline);
-    txn.addr = page + 32'(fy_urand_range(0, 128 - beats) * 32);
+    if (reset_settings) begin
+      txn.user = AXI_USER_W'($urandom);
+      txn.addr = page;
+    end else begin
+      txn.user = AXI_USER_W'(rt_deadline);
+      txn.addr = page + 32'(fy_urand_range(0, 128 - beats) * 32);
+    end
     return txn;
+  endfunction
+
+  // Page and ID of the n-th real-time read
+  function logic [AXI_ADDR_W-1:0] rt_page(int unsigned serial);
+    if (reset_settings) return rt_pages[serial%rt_pages.size()];
+    return rt_pages[$urandom%rt_pages.size()];
+  endfunction
+
+  function logic [AXI_ID_W-1:0] rt_id(int unsigned serial);
+    return reset_settings ? AXI_ID_W'($urandom % 8) : AXI_ID_W'(serial % 4);
+  endfunction
+
+  function real now_cycles();
+    return real'($time) / (CclkPeriodNs[0] * 1000.0);
   endfunction
 
   // STREAMS
@@ -275,11 +356,19 @@ class fy_test_rt extends fy_test_perf;
         while (!stop_streams) begin
           if (env.master[RtPort].pending() < depth) begin
             fy_axi_txn txn;
-            txn = rt_read(rt_pages[$urandom%rt_pages.size()], fy_urand_range(min_beats, max_beats),
-                          AXI_ID_W'(serial % 4));
+            txn = rt_read(rt_page(serial), fy_urand_range(min_beats, max_beats), rt_id(serial));
+            while (pacer != null && pacer.level_at(now_cycles()) < real'(txn.beats())) begin
+              @(negedge env.axi_vif[RtPort].aclk);
+            end
             env.master[RtPort].submit(txn);
             rt_reads.push_back(txn);
             serial++;
+
+            // One AR at a time, so the level is taken at its handshake
+            if (pacer != null) begin
+              while (!txn.addr_done && !stop_streams) @(negedge env.axi_vif[RtPort].aclk);
+              pacer.take(real'(txn.t_addr) / (CclkPeriodNs[0] * 1000.0), txn.beats());
+            end
             if (gap_ns > 0) #(fy_urand_range(0, gap_ns) * 1ns);
           end else begin
             @(negedge env.axi_vif[RtPort].aclk);
@@ -387,7 +476,8 @@ class fy_test_rt extends fy_test_perf;
   // left to fill before the first real-time read.
   task program_rt_budget(output time bucket_full_at);
     program_rt_qos(RtBudgetRate, RtBudgetBurst, 16'd256);
-    wait_cycles(longint'(RtBudgetBurst) * 256 / longint'(RtBudgetRate) + 8);
+    if (reset_settings) wait_cycles(RtStartCycles);
+    else wait_cycles(longint'(RtBudgetBurst) * 256 / longint'(RtBudgetRate) + 8);
     bucket_full_at = $time;
   endtask
 
@@ -445,6 +535,81 @@ class fy_test_rt extends fy_test_perf;
            rate, burst, longest, at_cycle.size(), least_margin));
   endfunction
 
+  // LATENCY BUDGET
+  // 117 cycles, one per beat after the first, one write drain of
+  // DRAIN_CYCLES and a turnaround on either side of it, tRTW or tWTR plus two
+  // cycles each, from WATERMARK and the SP0 timing table as read back.
+  task read_latency_budget();
+    logic [31:0] value;
+    env.reg_read(REG_WATERMARK, value);
+    drain_cycles = value[31:24];
+    env.reg_read(REG_TIMING_BASE + 12'h024, value);
+    t_wtr = (value[7:0] == 0) ? 1 : value[7:0];
+    env.reg_read(REG_TIMING_BASE + 12'h028, value);
+    t_rtw = (value[7:0] == 0) ? 1 : value[7:0];
+  endtask
+
+  function int unsigned latency_budget(int beats);
+    return 117 + int'(beats) - 1 + drain_cycles + (t_rtw + 2) + (t_wtr + 2);
+  endfunction
+
+  // Every read of up to 16 beats above its budget is an error. The limit of
+  // 300 cycles is checked by report_latency.
+  function void check_latency_budget(string name, fy_axi_txn reads[$]);
+    real cycles;
+    real excess;
+    real worst;
+    real worst_excess;
+    int worst_index;
+    int excess_index;
+    int unsigned over_limit;
+    int unsigned over_budget;
+    int unsigned counted;
+    worst = 0;
+    worst_excess = 0;
+    worst_index = -1;
+    excess_index = -1;
+    over_limit = 0;
+    over_budget = 0;
+    counted = 0;
+    foreach (reads[k]) begin
+      if (!reads[k].done || reads[k].aborted || reads[k].ctrl_reset_hit) continue;
+      if (reads[k].beats() > 16) continue;
+      counted++;
+      cycles = latency_cycles(reads[k]);
+      excess = cycles - real'(latency_budget(reads[k].beats()));
+      if (worst_index < 0 || cycles > worst) begin
+        worst = cycles;
+        worst_index = k;
+      end
+      if (excess_index < 0 || excess > worst_excess) begin
+        worst_excess = excess;
+        excess_index = k;
+      end
+      if (cycles > LatencyLimit) over_limit++;
+      if (excess > 0) begin
+        over_budget++;
+        fy_tb_log::error(name, $sformatf(
+                         "real-time read of %0d beats with ARUSER %0d took %0.1f cycles, budget %0d, AR at %0t: %s",
+                         reads[k].beats(), reads[k].user, cycles, latency_budget(reads[k].beats()),
+                         reads[k].t_addr, reads[k].describe()));
+      end
+    end
+    if (counted == 0) begin
+      fy_tb_log::error(name, "no real-time read of up to 16 beats completed");
+      return;
+    end
+    figure(name, $sformatf(
+           "%0d real-time reads: worst %0.1f cycles (%0d beats, ARUSER %0d), %0d above %0.0f cycles",
+           counted, worst, reads[worst_index].beats(), reads[worst_index].user, over_limit,
+           LatencyLimit));
+    figure(name, $sformatf(
+           "worst excess over the latency budget %0.1f cycles (%0d beats, ARUSER %0d, budget %0d), %0d reads above their budget (DRAIN_CYCLES %0d, tRTW %0d, tWTR %0d, 16-beat budget %0d)",
+           worst_excess, reads[excess_index].beats(), reads[excess_index].user, latency_budget(
+           reads[excess_index].beats()), over_budget, drain_cycles, t_rtw, t_wtr,
+           latency_budget(16)));
+  endfunction
+
   // Bound for a read admitted over budget. Each request waits at most
   // STARVE_BOUND plus 3 cycles for admission, a read has at most the larger
   // of RT_LIMIT and its own beats in requests queued at the port, and the
@@ -499,7 +664,13 @@ endclass
 // reads outstanding, with QOS_RATE 0x0080 and QOS_BURST 128, which keeps it
 // within budget. The test checks that condition on the ARs it saw.
 // Refresh is on and no switch runs.
+// With reset settings the general ports issue 2-beat bursts with the same
+// mix, up to 32 reads and 24 writes outstanding, for 3,000 cycles before the
+// QoS writes. The real-time reads start 300 cycles after them, one AR
+// presented at a time and paced to at most 96 + 0.49 (n - 1) beats in any
+// n cycles, and every read is measured against its latency budget too.
 class fy_test_rt_latency extends fy_test_rt;
+  string name = "rt-latency";
   longint warmup = 3000;
   longint window = 30000;
   int unsigned general_depth = 48;
@@ -540,10 +711,19 @@ class fy_test_rt_latency extends fy_test_rt;
     time bucket_full_at;
     setup();
     saturate_ports();
-    program_rt_budget(bucket_full_at);
-    for (int port = 0; port < 2; port++) general_stream(port, general_depth, 67);
-    rt_stream(2, 1, 16, 300);
-    wait_cycles(warmup);
+    if (reset_settings) begin
+      read_latency_budget();
+      for (int port = 0; port < 2; port++) pair_stream(port, 67, PairReads, PairWrites);
+      wait_cycles(warmup);
+      program_rt_budget(bucket_full_at);
+      pacer = new(PacerBurst, PacerRate);
+      rt_stream(64, 1, 16, 0);
+    end else begin
+      program_rt_budget(bucket_full_at);
+      for (int port = 0; port < 2; port++) general_stream(port, general_depth, 67);
+      rt_stream(2, 1, 16, 300);
+      wait_cycles(warmup);
+    end
 
     first = rt_reads.size();
     from_cycle = mon.cycle();
@@ -555,8 +735,10 @@ class fy_test_rt_latency extends fy_test_rt;
     sampling = 1;
     sample_load();
     wait_cycles(window / 2);
-    read_pct[0] = 33;
-    read_pct[1] = 33;
+    for (int port = 0; port < 2; port++) begin
+      read_pct[port] = 33;
+      pair_read_pct[port] = 33;
+    end
     wait_cycles(window - window / 2);
     sampling = 0;
     to_cycle = mon.cycle();
@@ -565,8 +747,9 @@ class fy_test_rt_latency extends fy_test_rt;
     end_streams();
 
     for (int k = first; k < last; k++) measured.push_back(rt_reads[k]);
-    check_within_budget("rt-latency", rt_reads, RtBudgetRate, RtBudgetBurst, bucket_full_at);
-    report_latency("rt-latency", measured);
+    check_within_budget(name, rt_reads, RtBudgetRate, RtBudgetBurst, bucket_full_at);
+    report_latency(name, measured);
+    if (reset_settings) check_latency_budget(name, measured);
 
     // Background reached, refresh ran, no switch
     share_sum = 0;
@@ -576,26 +759,26 @@ class fy_test_rt_latency extends fy_test_rt;
       share_sum += env.model.window_share(RtPort, w);
       share_windows++;
     end
-    figure("rt-latency", $sformatf(
+    figure(name, $sformatf(
            "background: utilization channel 0 %0.3f, channel 1 %0.3f, both general ports loaded in %0d of %0d samples, refreshes %0d and %0d, real-time share of the bytes %0.3f over %0d windows of %0t",
            env.device[0].utilization(from_cycle, to_cycle), env.device[1].utilization(from_cycle,
            to_cycle), busy_samples, samples, refreshes[0], refreshes[1],
            share_windows > 0 ? share_sum / share_windows : 0.0, share_windows,
            env.model.share_window));
     if (measured.size() < 100) begin
-      fy_tb_log::error("rt-latency", $sformatf(
+      fy_tb_log::error(name, $sformatf(
                        "only %0d real-time reads measured", measured.size()));
     end
     if (real'(busy_samples) < 0.9 * real'(samples)) begin
-      fy_tb_log::error("rt-latency", "general ports not saturated through the window");
+      fy_tb_log::error(name, "general ports not saturated through the window");
     end
     foreach (refreshes[ch]) begin
       if (refreshes[ch] == 0) begin
-        fy_tb_log::error("rt-latency", $sformatf("no refresh on channel %0d", ch));
+        fy_tb_log::error(name, $sformatf("no refresh on channel %0d", ch));
       end
     end
     if (env.device[0].n_sre + env.device[1].n_sre != sre_before) begin
-      fy_tb_log::error("rt-latency", "self-refresh entered in the window");
+      fy_tb_log::error(name, "self-refresh entered in the window");
     end
   endtask
 endclass
@@ -604,7 +787,11 @@ endclass
 // The load and real-time budget of rt-latency, with single real-time reads
 // of each length from 1 to 16 beats in random order, then reads of 32 and
 // 64 beats, which are outside the limit and only checked for data.
+// With reset settings the load is that of rt-latency at reset settings, the
+// reads start 300 cycles after the QoS writes, each length comes ten times
+// and no read is longer than 16 beats, since a longer one would change L.
 class fy_test_rt_budget extends fy_test_rt;
+  string name = "rt-budget";
   int reps = 6;
 
   function new(fy_tb_env env);
@@ -621,20 +808,30 @@ class fy_test_rt_budget extends fy_test_rt;
     time bucket_full_at;
     setup();
     saturate_ports();
-    program_rt_budget(bucket_full_at);
-    for (int port = 0; port < 2; port++) general_stream(port, 48, 67);
-    wait_cycles(3000);
+    if (reset_settings) begin
+      reps = 10;
+      read_latency_budget();
+      for (int port = 0; port < 2; port++) pair_stream(port, 67, PairReads, PairWrites);
+      wait_cycles(3000);
+      program_rt_budget(bucket_full_at);
+    end else begin
+      program_rt_budget(bucket_full_at);
+      for (int port = 0; port < 2; port++) general_stream(port, 48, 67);
+      wait_cycles(3000);
+    end
 
     for (int rep = 0; rep < reps; rep++) begin
       for (int beats = 1; beats <= 16; beats++) order.push_back(beats);
     end
     order.shuffle();
-    order.push_back(32);
-    order.push_back(64);
-    order.push_back(32);
-    order.push_back(64);
+    if (!reset_settings) begin
+      order.push_back(32);
+      order.push_back(64);
+      order.push_back(32);
+      order.push_back(64);
+    end
     foreach (order[k]) begin
-      txn = rt_read(rt_pages[$urandom%rt_pages.size()], order[k], 6'h1);
+      txn = rt_read(rt_page(k), order[k], reset_settings ? rt_id(k) : 6'h1);
       env.master[RtPort].submit(txn);
       env.master[RtPort].wait_done(txn);
       by_beats[order[k]].push_back(txn);
@@ -644,28 +841,35 @@ class fy_test_rt_budget extends fy_test_rt;
     end
     end_streams();
 
-    // 117 cycles plus one per beat after the first is the planned budget,
-    // printed for comparison. The limit is 300 cycles.
+    // Without reset settings, 117 cycles plus one per beat after the first
+    // is printed for comparison. The limit is 300 cycles.
     foreach (by_beats[beats]) begin
       real worst;
       real sum;
       string note;
+      int unsigned budget;
+      int unsigned over;
       note = "limit 300";
       if (beats > 16) note = "outside the limit, data only";
+      budget = reset_settings ? latency_budget(beats) : 117 + beats - 1;
       worst = 0;
       sum = 0;
+      over = 0;
       foreach (by_beats[beats][k]) begin
         real cycles;
         cycles = latency_cycles(by_beats[beats][k]);
         sum += cycles;
         if (cycles > worst) worst = cycles;
+        if (cycles > real'(budget)) over++;
       end
-      figure("rt-budget", $sformatf(
-             "%0d beats: worst %0.1f, mean %0.1f cycles over %0d reads (budget %0d, %s)", beats,
-             worst, sum / by_beats[beats].size(), by_beats[beats].size(), 117 + beats - 1, note));
+      figure(name, $sformatf(
+             "%0d beats: worst %0.1f, mean %0.1f cycles over %0d reads (budget %0d, %0d above it, %s)",
+             beats, worst, sum / by_beats[beats].size(), by_beats[beats].size(), budget, over,
+             note));
     end
-    check_within_budget("rt-budget", every_read, RtBudgetRate, RtBudgetBurst, bucket_full_at);
-    report_latency("rt-budget", all_reads);
+    check_within_budget(name, every_read, RtBudgetRate, RtBudgetBurst, bucket_full_at);
+    report_latency(name, all_reads);
+    if (reset_settings) check_latency_budget(name, all_reads);
   endtask
 endclass
 
@@ -2115,12 +2319,16 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
   fy_test_clkstop_reset clkstop_reset;
   fy_test_pd_race pd_race;
   case (name)
-    "rt-latency": begin
+    "rt-latency", "rt-latency-at-reset": begin
       rt_latency = new(env);
+      rt_latency.name = name;
+      if (name == "rt-latency-at-reset") rt_latency.use_reset_settings();
       return rt_latency;
     end
-    "rt-budget": begin
+    "rt-budget", "rt-budget-at-reset": begin
       rt_budget = new(env);
+      rt_budget.name = name;
+      if (name == "rt-budget-at-reset") rt_budget.use_reset_settings();
       return rt_budget;
     end
     "rt-behind-write": begin

@@ -273,6 +273,7 @@ class fy_test_perf extends fy_test;
   fy_perf_monitor mon;
   bit stop_streams;
   int unsigned streams_running;
+  int unsigned pair_read_pct[MAX_PORTS];  // of pair_stream
   longint cmd_cycle;  // controller cycle at which the last CMD write completed
 
   function new(fy_tb_env env);
@@ -385,6 +386,38 @@ class fy_test_perf extends fy_test;
             env.master[port].submit(txn);
             offset = (offset + 2048) % bytes;
             serial++;
+          end
+          @(negedge env.axi_vif[port].aclk);
+        end
+        streams_running--;
+      end
+    join_none
+  endtask
+
+  // Aligned 2-beat INCR bursts with full strobes anywhere in the 4 GB space
+  // outside [skip_base, skip_base + skip_bytes), with at most reads and
+  // writes outstanding on the port. Two bursts are kept waiting for their
+  // address handshake, so the mix follows pair_read_pct even while one kind
+  // is held at its limit.
+  task pair_stream(int port, int unsigned reads_pct, int unsigned reads, int unsigned writes,
+                   logic [AXI_ADDR_W-1:0] skip_base = '0, int unsigned skip_bytes = 0);
+    pair_read_pct[port] = reads_pct;
+    env.master[port].max_reads = reads;
+    env.master[port].max_writes = writes;
+    fork
+      begin
+        streams_running++;
+        while (!stop_streams) begin
+          while (env.master[port].aw_queue.size() + env.master[port].ar_queue.size() < 2 &&
+                 !stop_streams) begin
+            fy_axi_txn txn;
+            txn = new();
+            txn.write = ($urandom % 100 >= pair_read_pct[port]);
+            txn.id = AXI_ID_W'($urandom % 16);
+            txn.len = 1;
+            do txn.addr = 32'($urandom) & ~32'h3F; while (txn.addr - skip_base < skip_bytes);
+            if (txn.write) txn.fill_payload(0);
+            env.master[port].submit(txn);
           end
           @(negedge env.axi_vif[port].aclk);
         end
