@@ -98,7 +98,7 @@ elab-ram-macros:
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
 KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse \
-	top-p3rt-rt-latency-at-reset top-p3rt-rt-budget-at-reset
+	top-p3rt-rt-latency-at-reset top-p3rt-rt-budget-at-reset top-isolation-deadline
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4

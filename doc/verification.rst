@@ -97,6 +97,17 @@ Units
        least 0.95 of its new share in every window after the change
      - qos lines and branches
      - ``top-qos-change``
+   * - QoS: a port programmed to 25% gets at least 0.95 of its share in
+       every window beside three saturating ports whose requests are
+       urgent from admission (PORT_DEADLINE 8, URGENCY.THRESH 16)
+     - qos and mapq lines and branches
+     - ``top-isolation-deadline``
+   * - QoS and scheduler: a real-time read of up to 16 beats within budget
+       completes within 300 cycles and within its latency budget, with
+       every register at its reset value apart from the real-time port's
+       QOS_RATE, QOS_BURST and RT_LIMIT, and ARUSER over its whole range
+     - qos, mapq and sched lines and branches
+     - ``top-p3rt-rt-latency-at-reset``, ``top-p3rt-rt-budget-at-reset``
    * - Scheduler: bank state machines and the timing counters (tRCD, tRP,
        tRAS, tRRD, tFAW, tCCD_S/L, tWTR, tRTW)
      - sched lines and branches
@@ -384,6 +395,18 @@ at the ports, so that rule of ``INT_STATUS`` has no top-level test.
 window at QOS_RATE 0x0010 on seeds 1 to 3, because a port over budget takes
 the slots that no port within budget uses. That is 0.86 of the share at
 0x0040, so the test tells the new rate from the old one by about 9%.
+
+``top-p3rt-rt-latency-at-reset`` presents one real-time AR at a time and
+takes its beats from a bucket of 96 beats that gains 0.49 beats per cycle
+at the AR handshake, so any n cycles accept at most 96 + 0.49 (n - 1) beats,
+within the budget rule at QOS_BURST 128 and L 32. The general ports run two
+reads in three for the first half of the window and two writes in three for
+the second. The latency budget of each read is computed from WATERMARK and
+the SP0 timing table as read back over APB (212 cycles for 16 beats at the
+reset values). ``top-p3rt-rt-budget-at-reset`` runs each length ten times,
+one read at a time. ``top-isolation-deadline`` counts the column commands on
+the rows of port 3 on both channels against 2,500 per window, and the
+saturating ports never address those rows.
 
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the

@@ -215,9 +215,132 @@ class fy_test_isolation_ports extends fy_test_perf;
   endtask
 endclass
 
+// PORT ISOLATION WITH DEADLINES (P4)
+// Every port has QOS_RATE 0x0040, QOS_BURST 64 and weight 1. The three
+// saturating ports have PORT_DEADLINE 8, and URGENCY.THRESH is 16 with
+// QUEUE_WAIT 1024, so each of their requests admitted within budget is
+// urgent from its admission. They issue aligned 2-beat INCR bursts anywhere
+// in the 4 GB space outside the victim's rows, up to 32 reads and 24 writes
+// outstanding each, ports 0 and 2 two reads in three and port 1 two writes
+// in three. Port 3 reads sequential 8-beat bursts from 0x04000000 over both
+// channels, up to 48 outstanding. It must get at least 95% of its share
+// (2,375 column commands on its rows over both channels) in each of four
+// 10,000-cycle windows after a warm-up of 5,000 cycles.
+class fy_test_isolation_deadline extends fy_test_isolation_ports;
+  localparam logic [15:0] PortRate = 16'h0040;
+  localparam logic [15:0] PortBurst = 16'd64;
+  localparam logic [7:0] PortWeight = 8'd1;
+  localparam logic [15:0] PortStarveBound = 16'd256;  // reset value
+  localparam int unsigned UrgencyThresh = 16;
+  localparam int unsigned QueueWait = 1024;
+  localparam logic [AXI_ADDR_W-1:0] VictimBase = 32'h0400_0000;
+  localparam int unsigned VictimBytes = 512 * 1024;  // filled, then read round
+  localparam int unsigned VictimReads = 48;
+  localparam int unsigned PairReads = 32;
+  localparam int unsigned PairWrites = 24;
+
+  int unsigned aggressor_deadline = 8;
+
+  // +aggressor_deadline overrides PORT_DEADLINE of the saturating ports, to
+  // see the same traffic without urgency.
+  function new(fy_tb_env env, string name);
+    super.new(env, name, MAX_PORTS - 1, 0);
+    windows = 4;
+    void'($value$plusargs("aggressor_deadline=%d", aggressor_deadline));
+  endfunction
+
+  virtual task body();
+    longint from_cycle;
+    longint to_cycle;
+    int unsigned count;
+    int unsigned lowest;
+    int lowest_window;
+    real expected;
+    real programmed;
+    string counts;
+
+    env.bringup();
+    start_monitor();
+    ensure_sp0();
+    if (env.num_ports != MAX_PORTS) fy_tb_log::error(name, "the isolation cases need the P4 bench");
+
+    // The victim's rows are 0x0400 to 0x040F
+    share_watch = new(env);
+    share_watch.row_base[0] = share_watch.row_base[victim];
+    share_watch.row_base[victim] = 32'(VictimBase[31:16]);
+    share_watch.run();
+    env.fill(VictimBase, VictimBytes);
+    saturate_ports();
+
+    // Programming and streams
+    env.reg_write(REG_URGENCY, {16'(QueueWait), 8'h0, 8'(UrgencyThresh)});
+    for (int port = 0; port < env.num_ports; port++) begin
+      program_qos(port, PortRate, PortWeight, PortStarveBound);
+      set_port_reg(port, REG_QOS_BURST, {16'h0, PortBurst});
+      if (port != victim) set_port_reg(port, REG_PORT_DEADLINE, 32'(aggressor_deadline));
+    end
+    for (int port = 0; port < env.num_ports; port++) begin
+      if (port == victim) continue;
+      pair_stream(port, (port % 2 == 0) ? 67 : 33, PairReads, PairWrites, VictimBase,
+                  share_watch.row_count * 65536);
+    end
+    env.master[victim].max_reads = VictimReads;
+    stream(victim, VictimBase, VictimBytes, 0, 0, VictimReads + 8, 0, 8);
+    wait_cycles(warmup);
+
+    from_cycle = mon.cycle();
+    sample_load();
+    wait_cycles(Window * windows);
+    sampling = 0;
+    to_cycle = mon.cycle();
+    end_streams();
+
+    // Victim per window
+    expected = rate_value(PortRate) * real'(Window);
+    lowest = '1;
+    lowest_window = -1;
+    counts = "";
+    for (longint w = 0; w < windows; w++) begin
+      count = share_watch.count(victim, -1, from_cycle + w * Window, from_cycle + (w + 1) * Window);
+      counts = {counts, $sformatf(" %0d", count)};
+      if (count < lowest) begin
+        lowest = count;
+        lowest_window = int'(w);
+      end
+    end
+    figure(name, $sformatf(
+           "victim port %0d (QOS_RATE 0x%04h, weight 1) column commands per %0d-cycle window on both channels:%s, worst window %0d at %0.4f of its share %0.0f (target %0.2f)",
+           victim, PortRate, Window, counts, lowest_window, real'(lowest) / expected, expected,
+           FloorFraction));
+
+    // Channel load, reported only. The utilization depends on how the
+    // victim's row hits are served, so it is no condition of the share.
+    programmed = real'(env.num_ports) * rate_value(PortRate);
+    figure(name, $sformatf(
+           "victim port %0d: %0.3f per cycle on both channels, aggressors with PORT_DEADLINE %0d and URGENCY.THRESH %0d, programmed rates %0.4f per cycle, data-bus utilization %0.3f and %0.3f",
+           victim, real'(share_watch.count(victim, -1, from_cycle, to_cycle)) / real'(to_cycle -
+           from_cycle), aggressor_deadline, UrgencyThresh, programmed, env.device[0].utilization(
+           from_cycle, to_cycle), env.device[1].utilization(from_cycle, to_cycle)));
+
+    expect_at_least(name, $sformatf("lowest window share of port %0d", victim),
+                    real'(lowest) / expected, FloorFraction);
+    for (int port = 0; port < env.num_ports; port++) begin
+      if (real'(loaded[port]) < 0.9 * real'(samples)) begin
+        fy_tb_log::error(name, $sformatf(
+                         "port %0d loaded in only %0d of %0d samples", port, loaded[port], samples));
+      end
+    end
+  endtask
+endclass
+
 // ISOLATION TEST SELECTION
 function automatic fy_test fy_make_isolation_test(string name, fy_tb_env env);
   fy_test_isolation_ports isolation;
+  fy_test_isolation_deadline isolation_deadline;
+  if (name == "isolation-deadline") begin
+    isolation_deadline = new(env, name);
+    return isolation_deadline;
+  end
   for (int victim = 0; victim < MAX_PORTS; victim++) begin
     if (name == $sformatf("isolation-read-p%0d", victim)) begin
       isolation = new(env, name, victim, 0);

@@ -542,11 +542,11 @@ class fy_test_rt extends fy_test_perf;
   task read_latency_budget();
     logic [31:0] value;
     env.reg_read(REG_WATERMARK, value);
-    drain_cycles = value[31:24];
+    drain_cycles = 32'(value[31:24]);
     env.reg_read(REG_TIMING_BASE + 12'h024, value);
-    t_wtr = (value[7:0] == 0) ? 1 : value[7:0];
+    t_wtr = (value[7:0] == 0) ? 1 : 32'(value[7:0]);
     env.reg_read(REG_TIMING_BASE + 12'h028, value);
-    t_rtw = (value[7:0] == 0) ? 1 : value[7:0];
+    t_rtw = (value[7:0] == 0) ? 1 : 32'(value[7:0]);
   endtask
 
   function int unsigned latency_budget(int beats);

@@ -365,10 +365,10 @@ class fy_test_perf extends fy_test;
   endtask
 
   // STREAMS
-  // Sequential 2 KB bursts through a buffer, kept at depth bursts offered or
-  // outstanding on the port.
+  // Sequential bursts of beats, 2 KB by default, through a buffer, kept at
+  // depth bursts offered or outstanding on the port.
   task stream(int port, logic [AXI_ADDR_W-1:0] base, int unsigned bytes, int unsigned offset,
-              bit write, int depth, int unsigned write_pct = 0);
+              bit write, int depth, int unsigned write_pct = 0, int beats = 64);
     fork
       begin
         int unsigned serial;
@@ -381,10 +381,10 @@ class fy_test_perf extends fy_test;
             txn.write = write || ($urandom % 100 < write_pct);
             txn.id = AXI_ID_W'(serial % 16);
             txn.addr = base + offset;
-            txn.len = 63;
+            txn.len = AXI_LEN_W'(beats - 1);
             if (txn.write) txn.fill_payload(0);
             env.master[port].submit(txn);
-            offset = (offset + 2048) % bytes;
+            offset = (offset + 32 * beats) % bytes;
             serial++;
           end
           @(negedge env.axi_vif[port].aclk);

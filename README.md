@@ -225,6 +225,25 @@ yet built, with its reason.
   RT_LIMIT 8 (`make top-p3rt-rt-isolation-limit8`). A share can hold only
   while the rates within budget on a channel stay within what its traffic
   lets it carry; whether the share target assumes that is not settled.
+- `make top-p3rt-rt-latency-at-reset` fails (listed in KNOWN_FAILS). With
+  every register at its reset value apart from the real-time port's
+  QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER drawn from 0 to
+  255 and the port within budget, real-time reads of up to 16 beats miss
+  both the 300-cycle limit and the latency budget. Over seeds 1 to 4 the
+  worst read took 499.7 cycles (11 beats, budget 207), 2 to 6 reads per seed
+  took more than 300 cycles and 64 to 78 of 745 to 798 exceeded their
+  budget.
+- `make top-p3rt-rt-budget-at-reset` fails (listed in KNOWN_FAILS). Single
+  reads of each length from 1 to 16 beats at the same settings stay within
+  300 cycles (worst 266.8), but 1 to 9 of 160 per seed exceed their latency
+  budget, by up to 58.8 cycles (seeds 1 to 4).
+- `make top-isolation-deadline` fails (listed in KNOWN_FAILS). Every port
+  has QOS_RATE 0x0040, QOS_BURST 64 and weight 1, and the three ports that
+  saturate with 2-beat reads and writes have PORT_DEADLINE 8 with
+  URGENCY.THRESH 16. Port 3, reading sequential 8-beat bursts, gets 0.559 to
+  0.620 of its share in its worst 10,000-cycle window over seeds 1 to 6,
+  against 0.95. With the deadlines at zero the same traffic gives it 1.36
+  (seed 1).
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
