@@ -770,26 +770,31 @@ of P3RT has a bucket of its own, programmed through its ``QOS_RATE`` and
 Admission follows this precedence on each channel:
 
 1. a port whose request has waited ``STARVE_BOUND`` cycles;
-2. an urgent request of a port within budget;
-3. ports within budget, shared by weighted deficit in proportion to
-   ``QOS_WEIGHT``;
+2. the real-time port of P3RT while it is within budget, whatever the
+   deadline of its request;
+3. general ports within budget, shared by weighted deficit in proportion to
+   ``QOS_WEIGHT``, whatever their deadlines;
 4. ports over budget, only in cycles in which no port within budget has a
-   request for that channel, whether or not the queue has an entry for it.
+   request for that channel, whether or not the queue has an entry for it,
+   and only while the queue keeps its over-budget margin free.
 
-Urgency never lifts a port over budget, and this holds for the real-time port
-as for a general one. An urgent real-time request over budget is admitted
-under rule 4, or under rule 1 once it has waited the port's own
-``STARVE_BOUND`` (0x20C).
+A deadline never changes the order of admission, and urgency never lifts a
+port over budget. A real-time request over budget is admitted under rule 4,
+or under rule 1 once it has waited the port's own ``STARVE_BOUND`` (0x20C).
 
 A port can use a slot when it has a request for that channel and the queue of
 the channel has an entry for it. Each queue keeps a reserve for the real-time
 port of ``PAGE.RT_RESERVE`` entries less the entries that port already holds
 in the queue, whether admitted within or over budget, and never less than
 zero. A general port has an entry only while more entries are free than the
-reserve, and the real-time port while one is free. A request granted in the
-cycle before already counts as taking an entry, and a real-time entry counts
-against the reserve from the second cycle after its grant. A port within
-budget that waits for an entry keeps the slots from the ports over budget
+reserve, and the real-time port while one is free. Under rule 4 a port
+needs the over-budget margin of 12 entries (a quarter of the queue) free
+beyond that, so idle slots go to ports over budget only while a port within
+budget that asks next still finds an entry. Rules 1 to 3 do not look at the
+margin. A request granted in the cycle before already counts as taking an
+entry, and a real-time entry counts against the reserve from the second
+cycle after its grant. A port within budget that waits for an entry keeps
+the slots from the ports over budget
 (rule 1 aside), so the entries that leave collect until it fits. A real-time
 request over budget can take a reserved entry only in a cycle in which no
 general port within budget has a request for the channel.
@@ -822,9 +827,11 @@ real-time read can be admitted partly within and partly over budget. Such a
 read, and every later read of its ID (which waits for it in the reorder
 buffer), is outside the 300-cycle limit.
 
-A queued read that has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent,
-and so does an entry whose deadline has fewer than ``URGENCY.THRESH`` units
-left. Urgency passes to every older queued entry that the urgent entry must
+A real-time read admitted within budget is urgent from its admission until
+it leaves the queue. A queued read that has waited ``URGENCY.QUEUE_WAIT``
+cycles becomes urgent, and so does an entry whose deadline has fewer than
+``URGENCY.THRESH`` units left. Urgency passes to every older queued entry
+that the urgent entry must
 wait for (a write to the same address, for example), one level per cycle, so
 a write of a port over budget that blocks an urgent read is issued ahead of
 older writes. An urgent entry is served ahead of row hits.
@@ -850,7 +857,10 @@ entry stays open until that entry's column command, unless a refresh at its
 postpone limit needs the bank. With
 ``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port
 and from ``rt_aruser_i`` on the real-time port, in units of 16 cycles from
-admission, zero meaning none.
+admission, zero meaning none. It acts only in the queue. On the real-time
+port it changes the service of no read, because a read admitted within
+budget is urgent already and one admitted over budget enters without a
+deadline.
 
 The arbiter hands the queue, with each admitted request, whether its port was
 within budget in the cycle of the grant. Only a request admitted within
