@@ -356,7 +356,12 @@ class fy_test_rt extends fy_test_perf;
         while (!stop_streams) begin
           if (env.master[RtPort].pending() < depth) begin
             fy_axi_txn txn;
-            txn = rt_read(rt_page(serial), fy_urand_range(min_beats, max_beats), rt_id(serial));
+            if (reset_settings) begin
+              txn = rt_read(rt_page(serial), fy_urand_range(min_beats, max_beats), rt_id(serial));
+            end else begin
+              txn = rt_read(rt_pages[$urandom%rt_pages.size()], fy_urand_range(min_beats, max_beats),
+                            AXI_ID_W'(serial % 4));
+            end
             while (pacer != null && pacer.level_at(now_cycles()) < real'(txn.beats())) begin
               @(negedge env.axi_vif[RtPort].aclk);
             end
