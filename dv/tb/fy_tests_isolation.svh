@@ -310,24 +310,43 @@ class fy_test_isolation_deadline extends fy_test_isolation_ports;
     end
     figure(name, $sformatf(
            "victim port %0d (QOS_RATE 0x%04h, weight 1) column commands per %0d-cycle window on both channels:%s, worst window %0d at %0.4f of its share %0.0f (target %0.2f)",
-           victim, PortRate, Window, counts, lowest_window, real'(lowest) / expected, expected,
-           FloorFraction));
+           victim,
+           PortRate,
+           Window,
+           counts,
+           lowest_window,
+           real'(lowest) / expected,
+           expected,
+           FloorFraction
+           ));
 
     // Channel load, reported only. The utilization depends on how the
     // victim's row hits are served, so it is no condition of the share.
     programmed = real'(env.num_ports) * rate_value(PortRate);
     figure(name, $sformatf(
            "victim port %0d: %0.3f per cycle on both channels, aggressors with PORT_DEADLINE %0d and URGENCY.THRESH %0d, programmed rates %0.4f per cycle, data-bus utilization %0.3f and %0.3f",
-           victim, real'(share_watch.count(victim, -1, from_cycle, to_cycle)) / real'(to_cycle -
-           from_cycle), aggressor_deadline, UrgencyThresh, programmed, env.device[0].utilization(
-           from_cycle, to_cycle), env.device[1].utilization(from_cycle, to_cycle)));
+           victim,
+           real'(share_watch.count(
+               victim, -1, from_cycle, to_cycle
+           )) / real'(to_cycle - from_cycle),
+           aggressor_deadline,
+           UrgencyThresh,
+           programmed,
+           env.device[0].utilization(
+               from_cycle, to_cycle
+           ),
+           env.device[1].utilization(
+               from_cycle, to_cycle
+           )
+           ));
 
     expect_at_least(name, $sformatf("lowest window share of port %0d", victim),
                     real'(lowest) / expected, FloorFraction);
     for (int port = 0; port < env.num_ports; port++) begin
       if (real'(loaded[port]) < 0.9 * real'(samples)) begin
         fy_tb_log::error(name, $sformatf(
-                         "port %0d loaded in only %0d of %0d samples", port, loaded[port], samples));
+                         "port %0d loaded in only %0d of %0d samples", port, loaded[port], samples
+                         ));
       end
     end
   endtask
