@@ -230,6 +230,19 @@ yet built, with its reason.
   traffic, not only on the programmed rates. The test passes at RT_LIMIT 8
   (`make top-p3rt-rt-isolation-limit8`). Whether the share target assumes
   rates within what the traffic lets a channel carry is not settled.
+- `make top-isolation-deadline` fails (listed in KNOWN_FAILS). Every port
+  has QOS_RATE 0x0040, QOS_BURST 64 and weight 1, and the three ports that
+  saturate with 2-beat reads and writes have PORT_DEADLINE 8 with
+  URGENCY.THRESH 16. Port 3, reading sequential 8-beat bursts, gets 0.626 to
+  0.678 of its share in its worst 10,000-cycle window over seeds 1 to 6,
+  against 0.95. With the deadlines at zero the same traffic gives it 1.36
+  (seed 1). A deadline below the threshold makes every entry of the
+  saturating ports urgent from admission, and urgent entries are served
+  ahead of row hits, so the data bus carries 0.46 to 0.48 bursts per cycle
+  per channel, less than the 0.5 that the four programmed rates add up to.
+  Neither a general port's urgency at admission (it now takes no precedence
+  there) nor the margin kept free of over-budget admissions changes that;
+  the order of service in the queue does.
 - Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
   can fill the rest of the queue, so a further real-time read within budget
   waits for an entry to leave. The latency budget of the specification has
