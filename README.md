@@ -45,6 +45,9 @@ points. The block ends at an abstract PHY command-and-data interface.
   cap, deadline escalation, and a write drain that starts at the high
   watermark ahead of urgent reads and is bounded in writes and cycles.
 - Deadlines kept only for requests admitted within their port's budget.
+  A real-time read within budget is urgent from its admission and goes
+  first at admission, and an over-budget admission leaves a margin of
+  queue entries free.
 - Per-bank refresh with eight postponed or pulled in.
 - Read retry on a PHY error flag and an error window that requests a step
   down.
@@ -127,8 +130,10 @@ stated.
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
 | Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.4% (worst window of the eight tests, also over seeds 1 to 3) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
 | Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.6% (worst of three windows) | `make top-qos-change` |
-| Real-time read of up to 16 beats under saturating traffic, real-time port within its budget of QOS_RATE 0x0080 and QOS_BURST 128 (P3RT), AR to last R | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
-| Real-time read by length, 1 to 16 beats, same budget (P3RT) | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
+| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, every register at its reset value but the real-time port's QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER 0 to 255, the port within its budget | at most 300 cycles, and within the latency budget of the specification | worst 155.9 over 5,616 reads (seeds 1 to 4), every read at least 51.1 cycles inside its budget | `make top-p3rt-rt-latency-at-reset` |
+| Real-time read by length, 1 to 16 beats one at a time, same conditions (P3RT) | at most 300 cycles, and within the latency budget | worst 123.9 (seeds 1 to 4), every read at least 84.1 cycles inside its budget | `make top-p3rt-rt-budget-at-reset` |
+| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, at settings beyond the specification's conditions: real-time port QOS_RATE 0x0080, QOS_BURST 128, STARVE_BOUND 256 and RT_LIMIT 32, ARUSER 6 on every read, URGENCY.THRESH 8 and QUEUE_WAIT 1024, PAGE.RT_RESERVE 8, general ports at their reset QoS, at most two real-time reads outstanding | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats one at a time, then 32 and 64 beats for data only (P3RT), at the same settings beyond the specification's conditions | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
 | Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 147.9 over 1,312 reads | `make top-p3rt-rt-drain-share` |
 | Urgent real-time reads arriving during a drain of row misses to one bank (P3RT) | at most 300 cycles | worst 119.9 over 40 reads | `make top-p3rt-drain-one-bank` |
@@ -243,11 +248,17 @@ yet built, with its reason.
   Neither a general port's urgency at admission (it now takes no precedence
   there) nor the margin kept free of over-budget admissions changes that;
   the order of service in the queue does.
-- Once the real-time port holds `PAGE.RT_RESERVE` entries, the general ports
-  can fill the rest of the queue, so a further real-time read within budget
-  waits for an entry to leave. The latency budget of the specification has
-  no term for that wait. The latency tests above include it (worst 136.9
-  cycles within budget).
+- The ARUSER deadline of the real-time port changes the service of no
+  read. A read within budget is urgent from its admission, so that the
+  300-cycle limit holds at every ARUSER value, and a read over budget enters
+  the queue with no deadline. ARUSER is taken and kept with each request,
+  but it orders nothing.
+- A real-time read within budget that finds no free entry (or, with
+  `PAGE.RT_RESERVE` set, finds its reserve used up) waits for the next entry
+  to leave, which it then takes ahead of the general ports. The latency
+  budget of the specification has no term for that wait. The tests at the
+  reset settings include it (worst 155.9 cycles, at least 51.1 inside the
+  budget), but it is bounded only by how fast entries leave.
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
