@@ -6,7 +6,6 @@ module fy_tb_clkgen (
   timeunit 1ps; timeprecision 100fs;
 
   localparam realtime AckFallDelay = 5ns;
-  localparam realtime StopAckDelay = 5ns;
   localparam logic [1:0] BootSp = 2'd2;
 
   int unsigned lock_ns = 200;  // request to acknowledge of a rate change
@@ -15,11 +14,14 @@ module fy_tb_clkgen (
   bit lock_gated = 1'b0;
   int unsigned changes = 0;  // rate changes completed
   int unsigned stops = 0;  // times cclk was held low
+  int unsigned stops_declined = 0;  // stop requests with wake_o high at the stop point
   int unsigned protocol_errors = 0;
+
+  int draw_state;  // own generator, so the stop draws leave the test's stream alone
 
   logic [1:0] target_sp;
   bit switch_pending = 1'b0;
-  bit stop_pending = 1'b0;
+  bit stop_gated = 1'b0;  // no rising edge while set
   bit handshake_open = 1'b0;  // request data must hold
   logic [1:0] sp_seen;
   logic stop_seen;
@@ -33,6 +35,13 @@ module fy_tb_clkgen (
     endcase
   endfunction
 
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    int unsigned value;
+    if (high <= low) return low;
+    value = $unsigned($random(draw_state));
+    return low + value % (high - low + 1);
+  endfunction
+
   task automatic set_lock_ns(int ns);
     lock_ns = ns;
   endtask
@@ -41,15 +50,32 @@ module fy_tb_clkgen (
     restart_ns = ns;
   endtask
 
+  task automatic set_stop_ack_ns(int unsigned low, int unsigned high);
+    clk_if.stop_ack_min_ns = low;
+    clk_if.stop_ack_max_ns = high;
+  endtask
+
+  task automatic set_stop_delay_ns(int unsigned low, int unsigned high);
+    clk_if.stop_delay_min_ns = low;
+    clk_if.stop_delay_max_ns = high;
+  endtask
+
   initial begin
+    int unsigned fixed;
+    int unsigned seed;
     void'($value$plusargs("clk_lock_ns=%d", lock_ns));
     void'($value$plusargs("clk_restart_ns=%d", restart_ns));
     gate_in_lock = $test$plusargs("clk_gate_lock");
+    if ($value$plusargs("clk_stop_ack_ns=%d", fixed)) set_stop_ack_ns(fixed, fixed);
+    if ($value$plusargs("clk_stop_delay_ns=%d", fixed)) set_stop_delay_ns(fixed, fixed);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw_state = int'(seed * 32'h9E37_79B9 + 32'h0000_5A17);
   end
 
   // CLOCK
-  // Rate changes and stops are applied only at the end of a low phase, so no
-  // phase is ever shorter than the faster of the two half periods.
+  // Rate changes are applied at the end of a high phase and stops at the end
+  // of a low phase, so no phase is ever shorter than the faster of the two
+  // half periods and a stop never cuts a pulse.
   initial begin : clock_loop
     clk_if.cclk = 1'b0;
     clk_if.cur_sp = BootSp;
@@ -57,6 +83,15 @@ module fy_tb_clkgen (
     forever begin
       // verilator lint_off ZERODLY
       #(half_period(clk_if.cur_sp));
+      // verilator lint_on ZERODLY
+      if (stop_gated) begin
+        clk_if.running = 1'b0;
+        stops++;
+        wait (!stop_gated);
+        clk_if.running = 1'b1;
+      end
+
+      // verilator lint_off ZERODLY
       clk_if.cclk = 1'b1;
       #(half_period(clk_if.cur_sp));
       clk_if.cclk = 1'b0;
@@ -73,28 +108,36 @@ module fy_tb_clkgen (
         switch_pending = 1'b0;
         ->switched;
       end
-
-      if (stop_pending) begin
-        stop_pending = 1'b0;
-        if (!clk_if.wake) begin
-          clk_if.running = 1'b0;
-          stops++;
-          wait (clk_if.wake === 1'b1);
-
-          // A real generator needs a relock or a gate sequence before the
-          // clock runs again. It restarts only if wake_o is still high then.
-          while (restart_ns > 0) begin
-            // verilator lint_off ZERODLY
-            #(real'(restart_ns) * 1ns);
-            // verilator lint_on ZERODLY
-            if (clk_if.wake === 1'b1) break;
-            wait (clk_if.wake === 1'b1);
-          end
-          clk_if.running = 1'b1;
-        end
-      end
     end
   end
+
+  // CLOCK STOP
+  // The stop point lies a drawn delay after the acknowledge. With wake_o low
+  // there and the handshake still open, no rising edge follows until wake_o
+  // has been high for the restart delay.
+  task automatic stop_after_ack();
+    // verilator lint_off ZERODLY
+    #(real'(clk_if.stop_delay_ns) * 1ns);
+    // verilator lint_on ZERODLY
+    clk_if.stop_point = $realtime;
+    if (clk_if.wake === 1'b1 || clk_if.req !== 1'b1 || clk_if.ack !== 1'b1) begin
+      stops_declined++;
+      return;
+    end
+    stop_gated = 1'b1;
+    wait (clk_if.wake === 1'b1);
+
+    // A real generator needs a relock or a gate sequence before the clock
+    // runs again. It restarts only if wake_o is still high then.
+    while (restart_ns > 0) begin
+      // verilator lint_off ZERODLY
+      #(real'(restart_ns) * 1ns);
+      // verilator lint_on ZERODLY
+      if (clk_if.wake === 1'b1) break;
+      wait (clk_if.wake === 1'b1);
+    end
+    stop_gated = 1'b0;
+  endtask
 
   // FOUR-PHASE HANDSHAKE
   // The request is not answered before the controller reset has been
@@ -128,12 +171,24 @@ module fy_tb_clkgen (
         changes++;
         clk_if.ack = 1'b1;
       end else begin
-        #(StopAckDelay);
-        clk_if.ack   = 1'b1;
-        stop_pending = 1'b1;
+        clk_if.stop_ack_ns   = draw(clk_if.stop_ack_min_ns, clk_if.stop_ack_max_ns);
+        clk_if.stop_delay_ns = draw(clk_if.stop_delay_min_ns, clk_if.stop_delay_max_ns);
+        // verilator lint_off ZERODLY
+        #(real'(clk_if.stop_ack_ns) * 1ns - 1ps);
+        // verilator lint_on ZERODLY
+        if (clk_if.req === 1'b1) begin
+          clk_if.ack = 1'b1;
+          fork
+            stop_after_ack();
+          join_none
+        end
       end
 
       wait (clk_if.req === 1'b0);
+      if (clk_if.ack !== 1'b1 && rst_if.cresetn === 1'b1) begin
+        protocol_errors++;
+        $error("%m: clk_req fell before clk_ack rose");
+      end
       #(AckFallDelay);
       clk_if.ack = 1'b0;
       handshake_open = 1'b0;

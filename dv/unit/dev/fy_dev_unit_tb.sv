@@ -101,6 +101,10 @@ module fy_dev_unit_tb;
     realtime waited;
     int unsigned changes;
     int unsigned errors;
+    int unsigned declined;
+    realtime held_at;
+    realtime last_edge;
+    bit in_range;
 
     // rate change inside an INIT, default lock time
     changes = u_clkgen.changes;
@@ -145,6 +149,78 @@ module fy_dev_unit_tb;
                 waited >= 300ns && u_clkgen.stops == changes + 1 && stopped_edges == 0);
     test.result($sformatf("clkgen restarts at the same rate, period %0.1f ps", period), near(
                 period, 6250ps) && clk_if.cur_sp == 2'd1);
+
+    // stop timing set by the bench, wake_o low at the stop point
+    u_clkgen.set_stop_ack_ns(60, 60);
+    u_clkgen.set_stop_delay_ns(10, 10);
+    changes = u_clkgen.stops;
+    fork
+      drv.clock_stop(100);
+      begin
+        wait (clk_if.running === 1'b0);
+        held_at = $realtime;
+        last_edge = edge_time;
+      end
+    join
+    drv.nop(3);
+    waited = ack_rise_time - req_rise_time;
+    test.result($sformatf("clkgen stop acknowledge after %0.1f ns, set to 60", waited / 1ns),
+                near(waited, 60ns));
+    waited = clk_if.stop_point - ack_rise_time;
+    test.result($sformatf("clkgen stop point %0.1f ns after the acknowledge, set to 10",
+                          waited / 1ns), near(waited, 10ns));
+    test.result($sformatf(
+                "clkgen last edge %0.1f ns before the stop point, held %0.1f ns after it",
+                (clk_if.stop_point - last_edge) / 1ns, (held_at - clk_if.stop_point) / 1ns),
+                last_edge <= clk_if.stop_point && held_at >= clk_if.stop_point &&
+                held_at - clk_if.stop_point <= 12500ps && u_clkgen.stops == changes + 1);
+
+    // wake_o high at the stop point
+    declined = u_clkgen.stops_declined;
+    changes = u_clkgen.stops;
+    drv.cyc();
+    clk_if.sp   <= clk_if.cur_sp;
+    clk_if.stop <= 1'b1;
+    clk_if.wake <= 1'b1;
+    clk_if.req  <= 1'b1;
+    wait (clk_if.ack === 1'b1);
+    #50ns;
+    test.result("clkgen keeps cclk running with wake_o high at the stop point",
+                clk_if.running === 1'b1 && u_clkgen.stops == changes &&
+                u_clkgen.stops_declined == declined + 1);
+    drv.cyc();
+    clk_if.req <= 1'b0;
+    while (clk_if.ack !== 1'b0) drv.cyc();
+    clk_if.wake <= 1'b0;
+    clk_if.stop <= 1'b0;
+
+    // acknowledge and stop delays drawn in their default ranges
+    u_clkgen.set_stop_ack_ns(20, 200);
+    u_clkgen.set_stop_delay_ns(1, 30);
+    in_range = 1;
+    for (int k = 0; k < 4; k++) begin
+      drv.clock_stop(20);
+      drv.nop(3);
+      waited = ack_rise_time - req_rise_time;
+      if (waited < 20ns - 1ps || waited > 200ns + 1ps) in_range = 0;
+      waited = clk_if.stop_point - ack_rise_time;
+      if (waited < 1ns - 1ps || waited > 30ns + 1ps) in_range = 0;
+    end
+    test.result("clkgen draws acknowledge and stop delays within 20 to 200 and 1 to 30 ns",
+                in_range);
+
+    // request withdrawn before its acknowledge
+    errors = u_clkgen.protocol_errors;
+    drv.cyc();
+    clk_if.sp   <= clk_if.cur_sp;
+    clk_if.stop <= 1'b1;
+    clk_if.req  <= 1'b1;
+    #10ns;
+    clk_if.req <= 1'b0;
+    #300ns;
+    clk_if.stop <= 1'b0;
+    test.result("clkgen flags clk_req fallen before clk_ack",
+                u_clkgen.protocol_errors == errors + 1 && clk_if.ack === 1'b0);
     drv.asap(fy_dev_unit_driver::mk(CMD_SRX));
     drv.gap(drv.t(1, "tXSR"));
 
@@ -222,7 +298,7 @@ module fy_dev_unit_tb;
     test.check_totals();
     test.result($sformatf(
                 "clkgen protocol errors %0d, all of them provoked", u_clkgen.protocol_errors),
-                u_clkgen.protocol_errors == 2);
+                u_clkgen.protocol_errors == 3);
 
     dev.report();
     fast_dev.report();
