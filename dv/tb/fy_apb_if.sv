@@ -16,6 +16,8 @@ interface fy_apb_if (
   logic        pslverr;
   logic        irq;
 
+  realtime     pclk_half = 5000ps;  // read by the clock source of tb_top
+
   // COMPLETION SEEN AT THE LAST EDGE
   logic        done_q;
   logic [31:0] rdata_q;

@@ -20,7 +20,6 @@ module tb_top;
   localparam time AclkHalfHigh[MAX_PORTS] = '{1562ps, 1563ps, 1561ps, 1564ps};
   localparam time AclkHalfLow[MAX_PORTS] = '{1563ps, 1563ps, 1562ps, 1564ps};
   localparam time AclkPhase[MAX_PORTS] = '{0ps, 811ps, 1597ps, 2333ps};
-  localparam time PclkHalf = 5000ps;
 
   logic [MAX_PORTS-1:0] aclk;
   logic pclk;
@@ -39,7 +38,7 @@ module tb_top;
   initial begin
     pclk = 1'b0;
     #(3700ps);
-    forever #(PclkHalf) pclk = ~pclk;
+    forever #(apb_if.pclk_half) pclk = ~pclk;
   end
 
   // INTERFACES
