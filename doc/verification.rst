@@ -318,6 +318,19 @@ Resets, switches, power states and variants
      - ``top-powerdown``, ``top-selfrefresh``, ``top-p3rt-powerdown``,
        ``top-p3rt-selfrefresh``, ``top-p3rt-pd-race``, ``top-pd-idle-sp1``,
        ``top-pd-idle-sp2`` (re-entry with banks left open)
+   * - Self-refresh exit command written 0 to 28 ns after the clock stop
+       request, cclk held 1 to 30 ns after the acknowledge if ``wake_o`` is
+       low, SRX within tSR plus 96 cycles and traffic afterwards
+     - fsw lines and branches
+     - ``top-sr-wake-exit``, ``top-p3rt-sr-wake-exit``
+   * - Switch command written 0 to 28 ns after the clock stop request, SRX
+       as above and the switch served with ``STATUS.CUR_SP`` at its target
+     - fsw lines and branches
+     - ``top-sr-wake-switch``, ``top-p3rt-sr-wake-switch``
+   * - Port reset that runs cclk in self-refresh, and an exit command written
+       0 to 28 ns after the second clock stop request
+     - fsw and port lines and branches
+     - ``top-sr-wake-reset``, ``top-p3rt-sr-wake-reset``
    * - P4 variant
      - all of the above on the P4 bench
      - every ``top-<name>`` test
@@ -384,6 +397,18 @@ at the ports, so that rule of ``INT_STATUS`` has no top-level test.
 window at QOS_RATE 0x0010 on seeds 1 to 3, because a port over budget takes
 the slots that no port within budget uses. That is 0.86 of the share at
 0x0040, so the test tells the new rate from the old one by about 9%.
+
+The ``sr-wake`` tests run six rounds per seed, each at set point SP0, SP1
+or SP2 in turn, with ``pclk_i`` at 3 ns. The CMD write is taken at the first
+``pclk_i`` edge at or after an offset drawn from 0 to 26 ns after the rise
+of ``clk_req_o``. The APB setup phase takes one cycle, so no write lands
+earlier than about 4.5 ns after the rise. The specification gives no latency
+for a self-refresh exit, so the tests take the 96 cycles that a whole switch
+may add to its programmed waits and handshakes, on top of tSR and the clock
+generator's own delays. A step-down that becomes pending between the stop
+request and the stop has no top-level test, because the specification does
+not give the phase of the error windows, and the end of a window cannot be
+placed in that interval from the ports.
 
 Two items have no cover point of their own yet: the access in the first
 cycle after each reset, and the refused CMD write. Both are checked by the

@@ -23,6 +23,7 @@ module fy_tb_clkgen (
   bit switch_pending = 1'b0;
   bit stop_gated = 1'b0;  // no rising edge while set
   bit handshake_open = 1'b0;  // request data must hold
+  int unsigned handshakes = 0;  // requests seen, so a late stop point finds its own
   logic [1:0] sp_seen;
   logic stop_seen;
   event switched;
@@ -116,11 +117,14 @@ module fy_tb_clkgen (
   // there and the handshake still open, no rising edge follows until wake_o
   // has been high for the restart delay.
   task automatic stop_after_ack();
+    int unsigned serial;
+    serial = handshakes;
     // verilator lint_off ZERODLY
     #(real'(clk_if.stop_delay_ns) * 1ns);
     // verilator lint_on ZERODLY
     clk_if.stop_point = $realtime;
-    if (clk_if.wake === 1'b1 || clk_if.req !== 1'b1 || clk_if.ack !== 1'b1) begin
+    if (clk_if.wake === 1'b1 || clk_if.req !== 1'b1 || clk_if.ack !== 1'b1 ||
+        serial != handshakes) begin
       stops_declined++;
       return;
     end
@@ -147,6 +151,7 @@ module fy_tb_clkgen (
     wait (rst_if.applied);
     forever begin
       @(posedge clk_if.req);
+      handshakes++;
 
       // Sample the request data just after the rise, because it may change in
       // the same time step as the request.

@@ -774,6 +774,6 @@ function automatic fy_test fy_make_spec2_test(string name, fy_tb_env env);
       qos_change = new(env);
       return qos_change;
     end
-    default: return null;
+    default: return fy_make_sr_wake_test(name, env);
   endcase
 endfunction
