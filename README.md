@@ -266,12 +266,13 @@ yet built, with its reason.
   is answered with SLVERR and never reaches the controller (the `meta` build
   of `make unit-port` takes 4 to 7 ARs and 4 to 9 AWs per seed on the third
   edge, each answered so). The window of the specification is two cycles.
-- A self-refresh exit or switch command that reaches `cclk` after the
-  sequencer has raised its clock stop request in a self-refresh entry does
-  not raise `wake_o`. If the clock generator then stops `cclk`, the command
-  waits until a port access or another wake event starts the clock again.
-  The bench's clock generator never stops the clock after `wake_o` falls,
-  so no test reaches this.
+- The `sr-wake` tests check SRX against its bound only once the CMD write
+  and the acknowledge have been seen. If `cclk` stays held, a run can spend
+  its wall time before that check, so such a failure shows as a wall-time
+  cut (TIME LIMIT) rather than as the missing-SRX message. Their FIGURE
+  line gives the largest share of the exit bound taken by an SRX as 0.00
+  in every run, which is not the measured delay, so that figure must not be
+  used until it is mended.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
