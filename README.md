@@ -302,12 +302,11 @@ yet built, with its reason.
   line gives the largest share of the exit bound taken by an SRX as 0.00
   in every run, which is not the measured delay, so that figure must not be
   used until it is mended.
-- After an APB reset alone in self-refresh, STATUS reads zero (but for
-  CMD_PENDING) until the first status copy reaches `pclk_i`, and that copy
-  needs `cclk_i` edges. The status link plays no part in `wake_o` or in
-  holding off the clock stop, so if `cclk_i` is stopped again before the
-  copy arrives, STATUS can read zero until the clock next runs. This was
-  found by reading the RTL and has no test.
+- After an APB reset alone, STATUS reads zero (but for CMD_PENDING) until
+  the first status copy reaches `pclk_i`, and that copy needs `cclk_i`
+  edges. A reading of the RTL suggests that in self-refresh the clock can be
+  stopped again before that copy arrives, so that STATUS reads zero until
+  the clock next runs. This is not confirmed, and no test covers it.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
