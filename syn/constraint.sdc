@@ -173,16 +173,37 @@ dict for {clock ports} $domain_outputs {
 }
 
 # EXCEPTIONS
-# The clocks come from separate sources and every crossing between them goes
-# through a synchronizer, a handshake or an async FIFO, so no path between two
-# groups is timed. Note that this also leaves the skew between the bits of a
-# gray-coded FIFO pointer unchecked.
-set clock_groups {}
-foreach clock [dict keys $clock_periods] {
-  lappend clock_groups -group $clock
+# Every crossing goes through a synchronizer, a handshake or an async FIFO.
+# Each path between two clocks is bounded by one period of the faster clock,
+# from the launching flop or FIFO word to the first synchronizer stage or
+# capture flop, with clock latency left out because the two trees are
+# unrelated. The bound keeps the skew among the bits of a Gray pointer, and
+# between a handshake word and its request, within a destination period. No
+# clock group is set, because a group would override the bound.
+dict for {launch launch_period} $clock_periods {
+  dict for {capture capture_period} $clock_periods {
+    if {$launch eq $capture} {
+      continue
+    }
+    set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] \
+      [expr {min($launch_period, $capture_period)}]
+
+    # The edges of two unrelated clocks have no fixed relation, so a hold
+    # check between them means nothing.
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
-if {[dict size $clock_periods] > 1} {
-  set_clock_groups -asynchronous {*}$clock_groups
+
+# wake_o of a variant top is cut from every clock but pclk. The clock
+# generator takes it as a level through a synchronizer of its own, and the
+# pclk output delay leaves no room for a crossing bound on its other parts.
+set wake_ports [get_ports -quiet wake_o]
+if {!$is_unit && [llength $wake_ports] == 1} {
+  foreach clock [dict keys $clock_periods] {
+    if {$clock ne "pclk"} {
+      set_false_path -from [get_clocks $clock] -to $wake_ports
+    }
+  }
 }
 
 # The variant tops take their resets straight from the system. Each is
