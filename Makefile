@@ -248,7 +248,8 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 # Synthesize $(1) with parameters $(2) from scratch under the build name $(3),
 # the module name by default, then time it. Fails on a missing cell count,
-# area or slack, and on negative setup slack at the slow corner for any clock.
+# area or slack, on negative setup slack at the slow corner for any clock or
+# on the crossing paths, and on any crossing path left unconstrained.
 syn_name = $(or $(3),$(1))
 
 define syn_run
@@ -274,6 +275,15 @@ define syn_run
 	    else if ($$2 < 0) bad = 1 } \
 	  END { if (!cells) print "$(syn_name): cell count missing"; if (!area) print "$(syn_name): area missing"; \
 	    if (!found) print "$(syn_name): slack missing from summary"; exit (!cells || !area || !found || bad) }' \
+	  $(SYN_DIR)/$(syn_name).summary
+	@awk -F': ' '/^crossing paths checked:/ { checked = $$2 } \
+	  /^unconstrained crossing paths:/ { unconstrained = $$2 } \
+	  /^worst crossing setup slack/ { slack = $$2 } \
+	  END { if (checked !~ /^[0-9]+$$/ || unconstrained !~ /^[0-9]+$$/) { print "$(syn_name): crossing count missing"; exit 1 } \
+	    if (unconstrained > 0) { print "$(syn_name): " unconstrained " crossing paths unconstrained"; exit 1 } \
+	    if (slack == "none" && checked == 0) exit 0; \
+	    if (slack !~ /^-?[0-9.]+$$/) { print "$(syn_name): crossing slack missing"; exit 1 } \
+	    if (slack < 0) { print "$(syn_name): negative crossing slack"; exit 1 } }' \
 	  $(SYN_DIR)/$(syn_name).summary
 endef
 

@@ -37,6 +37,22 @@ foreach corner {WC BC} {
   report_checks -path_delay min_max -corner $corner -group_path_count 1 -digits 1
 }
 
+# CROSSINGS
+source [file join [file dirname [info script]] crossings.tcl]
+foreach corner {WC BC} {
+  set crossings [fy_crossings $corner]
+  set crossing_slack [dict get $crossings worst]
+  lappend results "crossing paths checked $corner: [dict get $crossings checked]"
+  lappend results "unconstrained crossing paths $corner: [dict get $crossings unconstrained]"
+  lappend results "worst crossing setup slack $corner (ps): $crossing_slack"
+  if {[dict get $crossings unconstrained] > 0} {
+    set failed 1
+  }
+  if {$crossing_slack ne "none" && $crossing_slack < 0} {
+    set failed 1
+  }
+}
+
 # CLOCK INSERTION DELAY
 # The smallest and largest latency to a register of each clock.
 foreach clock [all_clocks] {

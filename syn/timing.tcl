@@ -99,6 +99,10 @@ foreach clock [lsort [lmap clock [all_clocks] {get_name $clock}]] {
     -to [get_clocks $clock]
 }
 
+# CROSSINGS
+source [file join [file dirname [info script]] crossings.tcl]
+set crossings [fy_crossings $corner]
+
 set failing 0
 foreach path_end [find_timing_paths -path_delay max -corner $corner \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max -0.01] {
@@ -148,6 +152,9 @@ puts $summary "worst path logic levels: $levels"
 foreach line $clock_lines {
   puts $summary $line
 }
+puts $summary "crossing paths checked: [dict get $crossings checked]"
+puts $summary "unconstrained crossing paths: [dict get $crossings unconstrained]"
+puts $summary "worst crossing setup slack (ps): [dict get $crossings worst]"
 puts $summary "worst internal setup slack (ps): $internal_slack"
 puts $summary "worst internal path: $internal_start to $internal_end"
 puts $summary "worst internal path logic levels: $internal_levels"

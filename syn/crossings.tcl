@@ -1,0 +1,93 @@
+# CROSSING CHECK
+# Every path between two clocks must end in a max delay of the SDC. A
+# register or macro pin of one clock that a register of another clock reaches
+# is a crossing endpoint. It counts as unconstrained when no path to it from
+# that clock is timed, or when the path is timed against the clock edges.
+# Asynchronous clear pins are left out while recovery checks are off.
+set fy_crossing_limit 1000000
+
+proc fy_crossings {corner} {
+  global fy_crossing_limit sta_recovery_removal_checks_enabled
+  set checked 0
+  set worst ""
+  set unconstrained {}
+
+  # CAPTURE PINS
+  set capture_pins [dict create]
+  foreach clock [all_clocks] {
+    set pins [all_registers -clock $clock -data_pins]
+    if {!$sta_recovery_removal_checks_enabled} {
+      set clear_pins [dict create]
+      foreach pin [all_registers -clock $clock -async_pins] {
+        dict set clear_pins [get_full_name $pin] 1
+      }
+      set pins [lmap pin $pins {
+        if {[dict exists $clear_pins [get_full_name $pin]]} continue
+        set pin
+      }]
+    }
+    set names [dict create]
+    foreach pin $pins {
+      dict set names [get_full_name $pin] 1
+    }
+    dict set capture_pins [get_name $clock] $names
+  }
+
+  foreach launch [all_clocks] {
+    set launch_name [get_name $launch]
+    set launch_pins [all_registers -clock $launch -output_pins]
+    set reached {}
+    if {[llength $launch_pins] > 0} {
+      set reached [lmap pin [get_fanout -from $launch_pins -endpoints_only -flat] {get_full_name $pin}]
+    }
+
+    foreach capture [all_clocks] {
+      set capture_name [get_name $capture]
+      if {$capture_name eq $launch_name} {
+        continue
+      }
+
+      # TIMED PATHS
+      set path_ends [find_timing_paths -path_delay max -corner $corner -from $launch \
+        -to $capture -group_path_count $fy_crossing_limit -endpoint_path_count 1]
+      if {[llength $path_ends] >= $fy_crossing_limit} {
+        error "more than $fy_crossing_limit crossing endpoints from $launch_name to $capture_name"
+      }
+      set timed [dict create]
+      foreach path_end $path_ends {
+        set pin [get_full_name [$path_end pin]]
+        dict set timed $pin 1
+        if {![$path_end is_path_delay]} {
+          lappend unconstrained "$launch_name to $capture_name at $pin, timed against the clock edges"
+          continue
+        }
+        incr checked
+        set slack [$path_end slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+
+      # UNTIMED ENDPOINTS
+      set names [dict get $capture_pins $capture_name]
+      foreach pin [lsort -unique $reached] {
+        if {[dict exists $names $pin] && ![dict exists $timed $pin]} {
+          lappend unconstrained "$launch_name to $capture_name at $pin, not timed"
+        }
+      }
+
+      report_checks -path_delay max -corner $corner -from $launch -to $capture \
+        -group_path_count 1 -digits 1
+    }
+  }
+
+  foreach line [lrange $unconstrained 0 19] {
+    puts "unconstrained crossing: $line"
+  }
+  if {$worst ne ""} {
+    set worst [sta::format_time $worst 1]
+  } else {
+    set worst none
+  }
+  return [dict create checked $checked unconstrained [llength $unconstrained] worst $worst]
+}
