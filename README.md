@@ -160,8 +160,23 @@ units that changed were, with `make synth-unit`.
 Each unit is laid out alone on ASAP7 by `make pnr-<design>`, from the same
 config and SDC as synthesis, at 320 MHz on cclk and aclk and 100 MHz on the
 APB clock. A unit passes with every net routed, no violation in the router's
-DRC report and no negative setup or hold slack at the slow (WC) and fast (BC)
-corners on extracted parasitics. `make pnr` runs every row below.
+DRC report, no negative setup or hold slack at the slow (WC) and fast (BC)
+corners on extracted parasitics, and no crossing path unconstrained or over
+its bound. `make pnr` runs every row below.
+
+Every path between two clocks has a maximum delay of one period of the faster
+clock, with clock latency left out, from the launching flop or FIFO storage
+word to the first synchronizer stage or capture flop. The bits of a Gray
+pointer, and a handshake word and its request, then arrive within one
+destination period of each other. A hold check between unrelated clocks
+means nothing, so those paths have none. No clock group is set, because a
+group would override the bound. `make synth-unit` and `make pnr-<design>`
+report the number of crossing paths checked and their worst slack, and fail
+on negative slack there or on a register or macro pin of one clock that a
+register of another clock reaches without the bound. The system reset inputs
+of the variant tops are not timed, because each is released through a reset
+synchronizer in its own domain. `wake_o` of a variant top is timed from pclk
+alone, because the clock generator synchronizes it.
 
 A unit's port delays are given against a register clock pin of the unit's
 own tree (`set_input_delay` and `set_output_delay` with `-reference_pin`),
@@ -249,6 +264,21 @@ yet built, with its reason.
   route. The reference is one register clock pin, so the skew within a unit
   (164 to 234 ps of WC insertion delay on fy_mapq) shows as a change in the
   port budget of the other registers.
+- `make synth-unit UNIT=fy_regs UNIT_PARAMS="NUM_PORTS=2"` fails on one
+  crossing path, at -7,685.0 ps against its bound of 3,125 ps. The cclk
+  synchronizer that watches the APB reset in fy_regs_cfg_cdc
+  (`u_src_reset_sync`) samples `prst_ni` itself, so the reset net reaches a
+  data pin of another domain. After synthesis that net has 2,807 loads and
+  no buffer (6,537 ps of delay and a setup time of 1,273 ps at its slew), and
+  the unit's pclk input delay of 3,000 ps leaves 125 ps of the bound even
+  once it is buffered. A pclk flop released by the reset, as the port reset
+  logic has, would start the crossing at a register. Every other crossing of
+  the unit meets its bound.
+- The crossing check finds an untimed crossing only where it starts at a
+  register or macro and ends at a register or macro pin. A crossing from an
+  input port or into an output port is counted when it is timed, but one
+  left without the bound is not reported. `wake_o` of a variant top, cut
+  from every clock but pclk, is such a port.
 - `make gls`: the netlists were synthesized (`make synth-gls-p4`,
   `synth-gls-p3rt`) before the last two RTL changes of this release, the
   refusal of `CTRL.BOOT_SP` 3 and the self-refresh exit during an entry,
