@@ -60,15 +60,16 @@ if {![dict exists $clock_periods cclk] && ![dict exists $clock_periods aclk0]} {
 # PORT DOMAINS
 # APB ports belong to pclk and rt_ ports to rt_aclk. The AXI buses of a
 # variant top, and the port-clock buses of fy_regs, are split among the port
-# clocks by index. The AXI side of fy_port, with its counters and port-clock
-# configuration, belongs to aclk0. Every other port, and every port whose
-# clock the design lacks, belongs to cclk. wake_o is an OR of flags from
-# every domain and the clock generator synchronizes it, so it is kept with
-# pclk and only its pclk part is timed.
+# clocks by index. The AXI side of fy_port, with its counters, port-clock
+# configuration and reset wake flag, belongs to aclk0. Every other port, and
+# every port whose clock the design lacks, belongs to cclk. wake_o is an OR
+# of flags from every domain and the clock generator synchronizes it, so it
+# is kept with pclk and only its pclk part is timed.
 set apb_ports {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
   prdata_o pready_o pslverr_o irq_o wake_o presetn_i prst_ni}
 set port_bus_ports {s_* aresetn_i arst_ni port_stats_i stats_clear_o port_acfg_o}
-set unit_axi_ports {aw_* w_* b_* ar_* r_* active_o arst_ni acfg_i stats_clear_i stats_o}
+set unit_axi_ports {aw_* w_* b_* ar_* r_* active_o arst_ni acfg_i stats_clear_i stats_o
+  reset_wake_o}
 
 proc fy_port_clock {port_name} {
   global apb_ports port_bus_ports unit_axi_ports clock_periods aclk_count
@@ -204,6 +205,32 @@ if {!$is_unit && [llength $wake_ports] == 1} {
       set_false_path -from [get_clocks $clock] -to $wake_ports
     }
   }
+}
+
+# RESET SYNCHRONIZER CLEARS
+# A reset synchronizer is cleared asynchronously on purpose and releases its
+# output through its own stages, so a recovery or removal check on its clear
+# pins means nothing, and the paths to them are cut. Its flops are found by
+# name in the flattened netlist: an instance whose name ends in sync holding
+# a register named as in fy_reset_sync (chain_q or chain_d for the first
+# stages, out_q or rst_no for the last, which Yosys may name after the
+# output). crossings.tcl leaves out the same pins.
+proc fy_reset_sync_clear_pins {} {
+  set pins {}
+  foreach pin [all_registers -async_pins] {
+    set cell [get_full_name [get_cells -of_objects $pin]]
+    if {[regexp {(^|[./])[^./]*sync[./](chain_q|chain_d|out_q|rst_no)(\\?\[[0-9]+\\?\])?(\$.*)?$} \
+        $cell]} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+set reset_sync_clear_pins [fy_reset_sync_clear_pins]
+puts "reset synchronizer clear pins cut: [llength $reset_sync_clear_pins]"
+if {[llength $reset_sync_clear_pins] > 0} {
+  set_false_path -to $reset_sync_clear_pins
 }
 
 # The variant tops take their resets straight from the system. Each is

@@ -3,32 +3,52 @@
 # register or macro pin of one clock that a register of another clock reaches
 # is a crossing endpoint. It counts as unconstrained when no path to it from
 # that clock is timed, or when the path is timed against the clock edges.
-# Asynchronous clear pins are left out while recovery checks are off.
+# Asynchronous clear pins are left out while recovery checks are off. With
+# them on, the clear pins of the reset synchronizers are left out, because
+# the SDC cuts them, and every other clear pin reached from another clock is
+# listed.
 set fy_crossing_limit 1000000
+
+# Same pattern as the reset synchronizer exception of constraint.sdc. The SDC
+# that the flow writes out after synthesis keeps the cut pins but not the
+# procedure.
+proc fy_is_reset_sync_flop {cell_name} {
+  return [regexp {(^|[./])[^./]*sync[./](chain_q|chain_d|out_q|rst_no)(\\?\[[0-9]+\\?\])?(\$.*)?$} \
+    $cell_name]
+}
 
 proc fy_crossings {corner} {
   global fy_crossing_limit sta_recovery_removal_checks_enabled
   set checked 0
   set worst ""
   set unconstrained {}
+  set clear_crossings {}
+  set sync_clears 0
 
   # CAPTURE PINS
   set capture_pins [dict create]
+  set clear_names [dict create]
   foreach clock [all_clocks] {
-    set pins [all_registers -clock $clock -data_pins]
-    if {!$sta_recovery_removal_checks_enabled} {
-      set clear_pins [dict create]
-      foreach pin [all_registers -clock $clock -async_pins] {
-        dict set clear_pins [get_full_name $pin] 1
+    set data_pins [all_registers -clock $clock -data_pins]
+    set cut_pins [dict create]
+    foreach pin [all_registers -clock $clock -async_pins] {
+      set name [get_full_name $pin]
+      if {!$sta_recovery_removal_checks_enabled} {
+        dict set cut_pins $name 1
+      } elseif {[fy_is_reset_sync_flop [get_full_name [get_cells -of_objects $pin]]]} {
+        dict set cut_pins $name 1
+        incr sync_clears
+      } else {
+        dict set clear_names $name 1
       }
-      set pins [lmap pin $pins {
-        if {[dict exists $clear_pins [get_full_name $pin]]} continue
-        set pin
-      }]
     }
     set names [dict create]
-    foreach pin $pins {
-      dict set names [get_full_name $pin] 1
+    foreach pin $data_pins {
+      set name [get_full_name $pin]
+      if {[dict exists $cut_pins $name]} {
+        continue
+      }
+      dict set names $name 1
     }
     dict set capture_pins [get_name $clock] $names
   }
@@ -57,6 +77,9 @@ proc fy_crossings {corner} {
       foreach path_end $path_ends {
         set pin [get_full_name [$path_end pin]]
         dict set timed $pin 1
+        if {[dict exists $clear_names $pin]} {
+          lappend clear_crossings "$launch_name to $capture_name at $pin"
+        }
         if {![$path_end is_path_delay]} {
           lappend unconstrained "$launch_name to $capture_name at $pin, timed against the clock edges"
           continue
@@ -84,10 +107,14 @@ proc fy_crossings {corner} {
   foreach line [lrange $unconstrained 0 19] {
     puts "unconstrained crossing: $line"
   }
+  foreach line [lrange [lsort -unique $clear_crossings] 0 19] {
+    puts "crossing into a clear pin: $line"
+  }
   if {$worst ne ""} {
     set worst [sta::format_time $worst 1]
   } else {
     set worst none
   }
-  return [dict create checked $checked unconstrained [llength $unconstrained] worst $worst]
+  return [dict create checked $checked unconstrained [llength $unconstrained] worst $worst \
+    clear_crossings [llength [lsort -unique $clear_crossings]] sync_clears $sync_clears]
 }

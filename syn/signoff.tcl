@@ -45,6 +45,8 @@ foreach corner {WC BC} {
   lappend results "crossing paths checked $corner: [dict get $crossings checked]"
   lappend results "unconstrained crossing paths $corner: [dict get $crossings unconstrained]"
   lappend results "worst crossing setup slack $corner (ps): $crossing_slack"
+  lappend results "reset synchronizer clear pins cut $corner: [dict get $crossings sync_clears]"
+  lappend results "clear pins reached across clocks $corner: [dict get $crossings clear_crossings]"
   if {[dict get $crossings unconstrained] > 0} {
     set failed 1
   }
