@@ -70,15 +70,27 @@ module fy_regs_cfg_cdc #(
   );
 
   // SOURCE RESET SEEN IN CCLK
-  // The source cannot send while it is held in reset, so cclk watches the
-  // source reset itself. From the cycle it is seen, the reset values are
-  // shown and words from before the reset are dropped, until the first copy
-  // sent after the reset (marked fresh) arrives. That copy carries the reset
-  // values too unless software has written the group since.
+  // The source cannot send while it is held in reset, so cclk watches a
+  // source flag that the reset clears. From the cycle it is seen, the reset
+  // values are shown and words from before the reset are dropped, until the
+  // first copy sent after the reset (marked fresh) arrives. That copy carries
+  // the reset values too unless software has written the group since. The
+  // flag crosses instead of the reset net, so the crossing starts at a flop
+  // with one load. It falls with the reset and rises at the first source edge
+  // after the release, long before the fresh copy can arrive.
+  logic src_released_q;  // low while the source is in reset
   logic src_up;
   logic src_down_q;
   logic loaded_q;
   logic take;
+
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      src_released_q <= 1'b0;
+    end else begin
+      src_released_q <= 1'b1;
+    end
+  end
 
   fy_sync #(
       .WIDTH      (1),
@@ -86,7 +98,7 @@ module fy_regs_cfg_cdc #(
   ) u_src_reset_sync (
       .clk_i (dst_clk_i),
       .rst_ni(dst_rst_ni),
-      .d_i   (src_rst_ni),
+      .d_i   (src_released_q),
       .q_o   (src_up)
   );
 
@@ -116,5 +128,8 @@ module fy_regs_cfg_cdc #(
   `FY_ASSERT(a_reset_value_in_source_reset, !src_up |=> data_o == RESET_VALUE, dst_clk_i,
              dst_rst_ni)
   `FY_ASSERT_KNOWN(a_data_known, data_o, dst_clk_i, dst_rst_ni)
+  // The flag drops with the reset, and a late first stage adds one cycle.
+  `FY_ASSERT(a_src_reset_seen, !src_rst_ni [* 3] |=> !src_up, dst_clk_i, dst_rst_ni)
+  `FY_ASSERT(a_released_follows_reset, !src_rst_ni |-> !src_released_q, dst_clk_i, dst_rst_ni)
 
 endmodule
