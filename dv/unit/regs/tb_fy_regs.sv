@@ -1217,7 +1217,18 @@ module tb_fy_regs;
       check(!cfg.admit_en, "ADMIT_EN high in cclk while presetn is low");
     end
     presetn = 1'b1;
-    @(posedge prst_n);
+    // No copy from before the reset may come back after the release. The
+    // first copy after it carries the reset values.
+    repeat (60) begin
+      @(posedge cclk);
+      check(cfg == fy_regs_pkg::CTRL_CFG_RESET,
+            "control copy left its reset value in the first cycles after the APB reset");
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        check(port_cfg[p] == fy_regs_pkg::PORT_CFG_RESET, $sformatf(
+              "copy of port %0d left its reset value in the first cycles after the APB reset", p));
+      end
+    end
+    wait (prst_n);
     apb_write(32'h000, 32'h0000_0031);
     wait_copied();
     check_cclk_view();
