@@ -143,7 +143,7 @@ stated.
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.6% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 907 ps | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +558.5 ps worst over every clock; 525,408 cells, 37 macros (same RTL) | `make synth-p3rt` |
@@ -264,21 +264,17 @@ yet built, with its reason.
   route. The reference is one register clock pin, so the skew within a unit
   (164 to 234 ps of WC insertion delay on fy_mapq) shows as a change in the
   port budget of the other registers.
-- `make synth-unit UNIT=fy_regs UNIT_PARAMS="NUM_PORTS=2"` fails on one
-  crossing path, at -7,685.0 ps against its bound of 3,125 ps. The cclk
-  synchronizer that watches the APB reset in fy_regs_cfg_cdc
-  (`u_src_reset_sync`) samples `prst_ni` itself, so the reset net reaches a
-  data pin of another domain. After synthesis that net has 2,807 loads and
-  no buffer (6,537 ps of delay and a setup time of 1,273 ps at its slew), and
-  the unit's pclk input delay of 3,000 ps leaves 125 ps of the bound even
-  once it is buffered. A pclk flop released by the reset, as the port reset
-  logic has, would start the crossing at a register. Every other crossing of
-  the unit meets its bound.
 - The crossing check finds an untimed crossing only where it starts at a
   register or macro and ends at a register or macro pin. A crossing from an
   input port or into an output port is counted when it is timed, but one
   left without the bound is not reported. `wake_o` of a variant top, cut
-  from every clock but pclk, is such a port.
+  from every clock but pclk, is such a port. Synthesis timing checks no
+  clear pin, because the reset nets are not buffered yet. With recovery
+  checks on, as in sign-off, the clear pins of the reset synchronizers are
+  cut and found by name (an instance name ending in `sync` holding the
+  registers of fy_reset_sync). A reset synchronizer under another instance
+  name keeps its recovery check and is listed among the clear pins reached
+  across clocks.
 - `make gls`: the netlists were synthesized (`make synth-gls-p4`,
   `synth-gls-p3rt`) before the last two RTL changes of this release, the
   refusal of `CTRL.BOOT_SP` 3 and the self-refresh exit during an entry,
