@@ -50,6 +50,11 @@ foreach corner {WC BC} {
   if {[dict get $crossings unconstrained] > 0} {
     set failed 1
   }
+  # A flop cleared from another clock's reset, other than a reset
+  # synchronizer, releases out of step with its own clock.
+  if {[dict get $crossings clear_crossings] > 0} {
+    set failed 1
+  }
   if {$crossing_slack ne "none" && $crossing_slack < 0} {
     set failed 1
   }
