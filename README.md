@@ -148,7 +148,7 @@ stated.
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.6% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 593 ps, fy_refresh 1006 ps, fy_mapq 962 ps, fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 767 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 703 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +558.5 ps worst over every clock; 525,408 cells, 37 macros (same RTL) | `make synth-p3rt` |
@@ -206,13 +206,17 @@ with the 256-bit datapath and every clock kept.
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
 
-The fy_refresh, fy_mapq and fy_qos rows were laid out on the RTL before the
-drain, budget, sequencer, port and admission changes of this release;
-fy_refresh is unchanged by them. The fy_rdret and fy_sched rows are on the RTL
-of this release, and the fy_fsw row on its RTL before the step-down target and
-self-refresh exit changes (5,573 cells after synthesis with the first). fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route of fy_qos was stopped once by the
-machine's memory limit while other builds ran, and restarted from its global
-route; its run time adds both parts. The real-time port row is fy_port as P3RT instantiates it
+Every row was laid out under the SDC before the crossing bound. None of the
+units laid out so far has a second clock, so the bound does not change their
+figures, but fy_regs, fy_port and the real-time port, which hold every
+crossing, have no layout yet. The rows are on RTL older than this release:
+fy_refresh, fy_rdret and fy_sched are unchanged since their runs, fy_mapq
+and fy_qos have since changed in admission and urgency, and fy_fsw in its
+step-down target, its self-refresh exit and its self-refresh wake.
+fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route
+of fy_qos was stopped once by the machine's memory limit while other builds
+ran, and restarted from its global route; its run time adds both parts.
+The real-time port row is fy_port as P3RT instantiates it
 (`PORT_ID=2`, `READ_ONLY=1`, `USE_ARUSER=1`) at the sizes of
 `PNR_PARAMS_fy_port_rt`. Under the earlier SDC, which timed ports against one
 estimated insertion delay for both corners, fy_fsw and fy_rdret passed with
@@ -260,7 +264,7 @@ yet built, with its reason.
   saturating ports urgent from admission, and urgent entries are served
   ahead of row hits, so the data bus carries 0.46 to 0.48 bursts per cycle
   per channel, less than the 0.5 that the four programmed rates add up to.
-  Neither a general port's urgency at admission (it now takes no precedence
+  Neither a general port's urgency at admission (it takes no precedence
   there) nor the margin kept free of over-budget admissions changes that;
   the order of service in the queue does.
 - The ARUSER deadline of the real-time port changes the service of no
@@ -282,12 +286,15 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_sched and fy_fsw pass, fy_mapq and
-  fy_qos passed on the RTL before this release's admission change, and
-  fy_fsw before its step-down target and self-refresh exit changes. fy_regs,
-  fy_port and the real-time port have no layout yet. The detailed route of
-  fy_port took 63 minutes for its first pass (9,134 violations left, peak
-  11.1 GB) and had not ended its repair passes when the run was stopped.
+- `make pnr`: fy_refresh, fy_rdret and fy_sched pass on this release's
+  RTL. fy_mapq, fy_qos and fy_fsw passed on earlier RTL and have not been
+  laid out again since their changes in this release (after synthesis
+  fy_qos has +612.3 ps at 11,974 cells, fy_mapq at 48 entries +703.1 ps at
+  49,594 cells, and fy_fsw +745.6 ps at 5,495 cells, `make synth-unit`).
+  fy_regs, fy_port and the real-time port have no layout yet, so no crossing
+  has been signed off after layout. The detailed route of fy_port took 63
+  minutes for its first pass (9,134 violations left, peak 11.1 GB) and had
+  not ended its repair passes when the run was stopped.
   Two detailed routes of about 30,000 cells do not fit in the 23 GB of the
   machine together, so the real-time port was held before its detailed
   route. The reference is one register clock pin, so the skew within a unit
