@@ -14,7 +14,9 @@
 // programmed waits and handshake latencies is at most 96 cycles, so SRX must
 // follow within tSR plus 96 cycles at the active set point, plus the ack
 // fall and restart delays of the clock generator. It is counted from the
-// later of the accepted write and the rise of clk_ack_i.
+// later of the accepted write and the rise of clk_ack_i, and it is checked
+// before anything else waits on the block, so a held cclk fails the round
+// at that bound.
 class fy_test_sr_wake extends fy_test_spec;
   typedef enum {
     WakeExit,
@@ -27,7 +29,14 @@ class fy_test_sr_wake extends fy_test_spec;
   localparam int unsigned OverheadCycles = 96;
   localparam int unsigned MaxOffsetNs = 26;  // accepted at most about 28 ns after the rise
   localparam realtime ApbLead = 6ns;  // call to the accepting pclk edge, middle of its range
-  localparam realtime HangWait = 40us;
+  localparam realtime AckLimit = 201ns;  // latest drawn acknowledge, 200 ns after the request
+  localparam realtime PollStep = 10ns;
+  localparam realtime HangWait = 40us;  // after a missed bound, tells a late SRX from none
+  localparam time EntryLimit = 50us;  // CMD entry to the stop request, ports idle
+  localparam time HoldLimit = 10us;  // stop request to cclk held in a reset round
+  localparam time RestartLimit = 5us;  // port reset to cclk running
+  localparam time RestopLimit = 20us;  // cclk running to the second stop request
+  localparam time StatusLimit = 2us;  // SRX to STATUS.SELF_REFRESH clear over APB
   // A switch after its SRX takes its programmed waits, the PHY and clock
   // handshakes and at most 96 further cycles. With the reset tables these sum
   // to about 3.5 us at SP2, the slowest set point.
@@ -45,6 +54,7 @@ class fy_test_sr_wake extends fy_test_spec;
   // LAST STOP HANDSHAKE
   realtime req_at;
   realtime ack_at;
+  realtime held_at;
   bit stopped;
   logic wake_at_stop;
   logic req_at_stop;
@@ -93,6 +103,7 @@ class fy_test_sr_wake extends fy_test_spec;
     end
     stopped = 0;
     ack_at = 0;
+    held_at = 0;
     fork
       begin
         wait (env.clk_vif.ack === 1'b1);
@@ -102,6 +113,7 @@ class fy_test_sr_wake extends fy_test_spec;
         req_at_stop = env.clk_vif.req;
         wait (env.clk_vif.ack !== 1'b1 || env.clk_vif.running !== 1'b1);
         stopped = env.clk_vif.running !== 1'b1;
+        if (stopped) held_at = $realtime;
       end
     join_none
   endtask
@@ -140,17 +152,42 @@ class fy_test_sr_wake extends fy_test_spec;
     env.clk_restart_ns = 0;
   endtask
 
-  task wait_srx(int unsigned srx_before[NUM_CHANNELS], realtime limit, output bit seen);
-    realtime started;
-    started = $realtime;
+  function bit srx_done(int unsigned srx_before[NUM_CHANNELS]);
+    foreach (srx_before[ch]) if (env.device[ch].n_srx == srx_before[ch]) return 0;
+    return 1;
+  endfunction
+
+  // SRX on both channels by the deadline, with the edge time of the later
+  // one as the device model recorded it.
+  task wait_srx(int unsigned srx_before[NUM_CHANNELS], realtime deadline, output bit seen,
+                output realtime srx_at);
+    realtime step;
+    bit last;
     seen = 0;
-    while ($realtime - started < limit) begin
-      seen = 1;
-      foreach (srx_before[ch]) if (env.device[ch].n_srx == srx_before[ch]) seen = 0;
-      if (seen) return;
-      #10ns;
+    srx_at = 0;
+    last = 0;
+    forever begin
+      if (srx_done(srx_before)) begin
+        seen = 1;
+        foreach (srx_before[ch]) begin
+          if (env.device[ch].srx_time > srx_at) srx_at = env.device[ch].srx_time;
+        end
+        return;
+      end
+      if (last) return;
+
+      // The last step ends the loop even when it rounds to no delay at all.
+      step = deadline - $realtime;
+      last = step <= PollStep;
+      if (step > 0) #(last ? step : PollStep);
     end
   endtask
+
+  function string clock_text();
+    if (env.clk_vif.running === 1'b1) return "cclk running";
+    if (stopped) return $sformatf("cclk held since %0t", held_at);
+    return "cclk held";
+  endfunction
 
   // Entry by command, up to the stop request, with its checks.
   task enter(int round, output bit ok);
@@ -164,7 +201,7 @@ class fy_test_sr_wake extends fy_test_spec;
     end
     clear_int(INT_CMD_REFUSED | INT_SWITCH_DONE);
     env.reg_write(REG_CMD, CMD_SR_ENTER);
-    wait_stop_request(50us, $sformatf("the entry of round %0d", round), ok);
+    wait_stop_request(EntryLimit, $sformatf("the entry of round %0d", round), ok);
     if (!ok) return;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (env.device[ch].n_preab == preab_before[ch] || env.device[ch].n_sre != sre_before[ch] + 1
@@ -186,10 +223,10 @@ class fy_test_sr_wake extends fy_test_spec;
     stop_ns = 0;
     restart_ns = 0;
     started = $time;
-    while (env.clk_vif.running !== 1'b0 && $time - started < 10us) #10ns;
+    while (env.clk_vif.running !== 1'b0 && $time - started < HoldLimit) #10ns;
     if (env.clk_vif.running !== 1'b0) begin
-      fy_tb_log::error(name, $sformatf("round %0d: cclk not held 10 us after the stop request",
-                                       round));
+      fy_tb_log::error(name, $sformatf("round %0d: cclk not held %0t after the stop request",
+                                       round, HoldLimit));
       ok = 0;
       return;
     end
@@ -197,16 +234,19 @@ class fy_test_sr_wake extends fy_test_spec;
     #(fy_urand_range(50, 500) * 1ns);
     env.axi_vif[port].aresetn = 1'b0;
     started = $time;
-    while (env.clk_vif.running !== 1'b1 && $time - started < 5us) #5ns;
+    while (env.clk_vif.running !== 1'b1 && $time - started < RestartLimit) #5ns;
     if (env.clk_vif.running !== 1'b1) begin
       fy_tb_log::error(name, $sformatf("round %0d: cclk not restarted for the reset of port %0d",
                                        round, port));
       ok = 0;
       return;
     end
-    wait_stop_request(20us, $sformatf("the reset of port %0d in round %0d", port, round), ok);
+    wait_stop_request(RestopLimit, $sformatf("the reset of port %0d in round %0d", port, round),
+                      ok);
   endtask
 
+  // The AXI waits here and in enter are bounded by the watchdog of the
+  // bench, which ends the run after 20,000 aclk cycles without a response.
   task traffic(int round);
     fy_axi_txn txn;
     logic [AXI_ADDR_W-1:0] addr;
@@ -235,6 +275,7 @@ class fy_test_sr_wake extends fy_test_spec;
     int unsigned stop_ns;
     int unsigned restart_ns;
     int unsigned offset_ns;
+    int unsigned sr_cycles;
     int sp;
     int target;
     int port;
@@ -243,6 +284,8 @@ class fy_test_sr_wake extends fy_test_spec;
     realtime limit;
     realtime from;
     realtime srx_at;
+    realtime delay;
+    real share;
     bit ok;
     bit seen;
     string what;
@@ -277,40 +320,42 @@ class fy_test_sr_wake extends fy_test_spec;
     offset = accepted - req_at;
     if (offset < offset_min) offset_min = offset;
     if (offset > offset_max) offset_max = offset;
-    wait_cmd_free(name);
 
     // SRX within the exit bound
-    while (ack_at == 0 && env.device[0].n_srx == srx_before[0] && $realtime - req_at < 1us) #5ns;
-    if (ack_at == 0) begin
-      fy_tb_log::error(name, $sformatf("round %0d: no clk_ack_i 1 us after the stop request", round));
-      ack_at = accepted;
+    while (ack_at == 0 && !srx_done(srx_before) && $realtime - req_at < AckLimit) #1ns;
+    if (ack_at == 0 && !srx_done(srx_before)) begin
+      fy_tb_log::error(name, $sformatf("round %0d: no clk_ack_i %0.1f ns after the stop request",
+                                       round, AckLimit / 1ns));
     end
-    if (accepted < ack_at + stop_ns * 1ns) in_window++;
-    from  = (accepted > ack_at) ? accepted : ack_at;
-    limit = AckFall + restart_ns * 1ns + (env.dev_cfg.timing[sp].t_sr + OverheadCycles) * period(sp);
-    if ($realtime - from < limit) wait_srx(srx_before, limit - ($realtime - from), seen);
-    else wait_srx(srx_before, 0, seen);
-    if (stopped) held++;
-    fy_tb_log::info(name, $sformatf(
-                    "round %0d SP%0d: %s accepted %0.1f ns after clk_req_o, ack %0d ns, stop delay %0d ns, restart %0d ns, wake_o %b and clk_req_o %b at the stop point, cclk %s",
-                    round, sp, what, offset / 1ns, ack_ns, stop_ns, restart_ns, wake_at_stop,
-                    req_at_stop, stopped ? "held" : "kept running"));
+    if (ack_at != 0 && accepted < ack_at + stop_ns * 1ns) in_window++;
+    from = (accepted > ack_at) ? accepted : ack_at;
+
+    // Copy tSR into an integer first. Used directly in the real expression,
+    // the field keeps the timing fields above it in Verilator 5.052.
+    sr_cycles = env.dev_cfg.timing[sp].t_sr;
+    limit = AckFall + restart_ns * 1ns + (sr_cycles + OverheadCycles) * period(sp);
+    wait_srx(srx_before, from + limit, seen, srx_at);
     if (!seen) begin
       fy_tb_log::error(name, $sformatf(
-                       "round %0d: no SRX within %0.1f ns of the %s (offset %0.1f ns, ack %0d ns, stop delay %0d ns), cclk %s, wake_o %b",
-                       round, limit / 1ns, what, offset / 1ns, ack_ns, stop_ns,
-                       stopped ? "held" : "running", env.clk_vif.wake));
-      wait_srx(srx_before, HangWait, seen);
+                       "round %0d: no SRX within %0.1f ns of the %s write (offset %0.1f ns, ack %0d ns, stop delay %0d ns, restart %0d ns), %s, wake_o %b",
+                       round, limit / 1ns, what, offset / 1ns, ack_ns, stop_ns, restart_ns,
+                       clock_text(), env.clk_vif.wake));
+      wait_srx(srx_before, $realtime + HangWait, seen, srx_at);
       if (!seen) begin
-        fy_tb_log::error(name, $sformatf("round %0d: still no SRX %0t later, cclk %s, wake_o %b",
-                                         round, HangWait,
-                                         env.clk_vif.running === 1'b1 ? "running" : "held",
-                                         env.clk_vif.wake));
+        fy_tb_log::error(name, $sformatf("round %0d: still no SRX %0t later, %s, wake_o %b", round,
+                                         HangWait, clock_text(), env.clk_vif.wake));
         env.finish();
       end
     end
-    srx_at = $realtime;
-    if ((srx_at - from) / limit > bound_share_max) bound_share_max = (srx_at - from) / limit;
+    delay = srx_at - from;
+    share = real'(delay) / real'(limit);
+    if (share > bound_share_max) bound_share_max = share;
+    if (stopped) held++;
+    fy_tb_log::info(name, $sformatf(
+                    "round %0d SP%0d: %s accepted %0.1f ns after clk_req_o, ack %0d ns, stop delay %0d ns, restart %0d ns, wake_o %b and clk_req_o %b at the stop point, cclk %s, SRX %0.1f of %0.1f ns",
+                    round, sp, what, offset / 1ns, ack_ns, stop_ns, restart_ns, wake_at_stop,
+                    req_at_stop, stopped ? "held" : "kept running", delay / 1ns, limit / 1ns));
+    wait_cmd_free(name);
 
     // The command served
     if (kind == WakeSwitch) begin
@@ -334,10 +379,11 @@ class fy_test_sr_wake extends fy_test_spec;
         #(fy_urand_range(100, 1000) * 1ns);
         env.axi_vif[port].aresetn = 1'b1;
       end
-      poll_reg(REG_STATUS, STATUS_SELF_REFRESH, 0, 2us, status);
+      poll_reg(REG_STATUS, STATUS_SELF_REFRESH, 0, StatusLimit, status);
       if ((status & STATUS_SELF_REFRESH) != 0) begin
-        fy_tb_log::error(name, $sformatf("round %0d: STATUS %08h with SELF_REFRESH 2 us after the SRX",
-                                         round, status));
+        fy_tb_log::error(name, $sformatf(
+                         "round %0d: STATUS %08h with SELF_REFRESH %0t after the SRX", round,
+                         status, StatusLimit));
       end
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
