@@ -428,7 +428,15 @@ of ``clk_req_o``. The APB setup phase takes one cycle, so no write lands
 earlier than about 4.5 ns after the rise. The specification gives no latency
 for a self-refresh exit, so the tests take the 96 cycles that a whole switch
 may add to its programmed waits and handshakes, on top of tSR and the clock
-generator's own delays. A step-down that becomes pending between the stop
+generator's own delays. The bound is counted from the later of the accepted
+write and the rise of ``clk_ack_i``, and the acknowledge is awaited for at
+most 201 ns, just past the largest drawn delay. The SRX is checked before any
+other wait on the block, so a round whose cclk stays held fails at that bound
+with a message that gives the time cclk was held from. The run then ends 40 us
+later unless the SRX comes late. Every later wait of a round has its own bound
+in simulated time, and the AXI traffic is bounded by the watchdog of the bench.
+The FIGURE line gives the largest SRX delay of the run as a share of its
+bound, with the SRX edge time taken from the device model. A step-down that becomes pending between the stop
 request and the stop has no top-level test, because the specification does
 not give the phase of the error windows, and the end of a window cannot be
 placed in that interval from the ports.

@@ -295,13 +295,14 @@ yet built, with its reason.
   is answered with SLVERR and never reaches the controller (the `meta` build
   of `make unit-port` takes 4 to 7 ARs and 4 to 9 AWs per seed on the third
   edge, each answered so). The window of the specification is two cycles.
-- The `sr-wake` tests check SRX against its bound only once the CMD write
-  and the acknowledge have been seen. If `cclk` stays held, a run can spend
-  its wall time before that check, so such a failure shows as a wall-time
-  cut (TIME LIMIT) rather than as the missing-SRX message. Their FIGURE
-  line gives the largest share of the exit bound taken by an SRX as 0.00
-  in every run, which is not the measured delay, so that figure must not be
-  used until it is mended.
+- An `sr-wake` round reaches a clock held at the stop point only when
+  `clk_req_o` is still high there, which depends on the drawn write offset
+  and clock generator delays, and the tests do not require such a round in
+  every seed. Against the RTL from before `wake_o` covered an exit reason
+  waiting in self-refresh, seed 1 of `make top-sr-wake-exit` still passed
+  with cclk never held. Seed 2 of that test, seeds 1 and 2 of the switch and
+  reset tests and seeds 1 and 2 of all three P3RT forms failed on the
+  missing SRX.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
