@@ -953,6 +953,19 @@ module tb_fy_mapq;
     end
   endtask
 
+  // Serves a directed case to the end under the model's schedule
+  task automatic drain_case(input string failure);
+    int unsigned waited = 0;
+
+    while (!model.drained() && (waited < ReuseLimit)) begin
+      step(model.schedule(100, cycle, eligible_now()));
+      waited++;
+    end
+    if (!model.drained()) begin
+      error(failure);
+    end
+  endtask
+
   // RANDOM TRAFFIC
   task automatic new_phase();
     case ($urandom_range(
@@ -1023,7 +1036,6 @@ module tb_fy_mapq;
     int unsigned first;
     int unsigned second;
     int unsigned third;
-    int unsigned waited;
 
     pool[1] = pool[0] ^ BURST_ADDR_W'(16);
 
@@ -1108,15 +1120,7 @@ module tb_fy_mapq;
     end
 
     // everything must leave
-    waited = 0;
-    while (!model.drained() && (waited < ReuseLimit)) begin
-      in = model.schedule(100, cycle, eligible_now());
-      step(in);
-      waited++;
-    end
-    if (!model.drained()) begin
-      error("entry reuse case did not drain, so entries wait on each other");
-    end
+    drain_case("entry reuse case did not drain, so entries wait on each other");
   endtask
 
   // DIRECTED: RETRY BEHIND A LATER WRITE
@@ -1128,7 +1132,6 @@ module tb_fy_mapq;
     int unsigned read_idx;
     int unsigned write_idx;
     int unsigned late_idx;
-    int unsigned waited;
 
     in = '{default: '0};
     in.adm = 1'b1;
@@ -1184,15 +1187,7 @@ module tb_fy_mapq;
       error("read admitted beside the leave waits on the wrong entries");
     end
 
-    waited = 0;
-    while (!model.drained() && (waited < ReuseLimit)) begin
-      in = model.schedule(100, cycle, eligible_now());
-      step(in);
-      waited++;
-    end
-    if (!model.drained()) begin
-      error("retry case did not drain");
-    end
+    drain_case("retry case did not drain");
   endtask
 
   // DIRECTED: DEADLINES AND BUDGET
@@ -1225,7 +1220,6 @@ module tb_fy_mapq;
     int unsigned dropped_idx;
     int unsigned write_idx;
     int unsigned read_idx;
-    int unsigned waited;
 
     idle = '{default: '0};
     for (int k = 1; k < 4; k++) begin
@@ -1269,14 +1263,7 @@ module tb_fy_mapq;
       error("write admitted over budget did not inherit urgency");
     end
 
-    waited = 0;
-    while (!model.drained() && (waited < ReuseLimit)) begin
-      step(model.schedule(100, cycle, eligible_now()));
-      waited++;
-    end
-    if (!model.drained()) begin
-      error("budget case did not drain");
-    end
+    drain_case("budget case did not drain");
   endtask
 
   // DIRECTED: REAL-TIME URGENCY
@@ -1288,7 +1275,6 @@ module tb_fy_mapq;
   task automatic run_rt_urgent();
     cycle_in_t   idle;
     mem_req_t    req;
-    int unsigned waited;
 
     idle = '{default: '0};
     for (int k = 1; k < 4; k++) begin
@@ -1313,14 +1299,7 @@ module tb_fy_mapq;
       repeat (300) step(idle);
     end
 
-    waited = 0;
-    while (!model.drained() && (waited < ReuseLimit)) begin
-      step(model.schedule(100, cycle, eligible_now()));
-      waited++;
-    end
-    if (!model.drained()) begin
-      error("real-time urgency case did not drain");
-    end
+    drain_case("real-time urgency case did not drain");
   endtask
 
   // MAIN
