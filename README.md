@@ -128,17 +128,17 @@ stated.
 | Data-bus utilization, four ports of sequential 2 KB reads, each through its own row of every bank and starting in a different bank, HASH_EN clear | at least 90% per channel | 99.99% and 99.98% | `make top-perf-seq` |
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
-| Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.4% (worst window of the eight tests, also over seeds 1 to 3) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
-| Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.6% (worst of three windows) | `make top-qos-change` |
+| Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.5% (worst window of the eight tests, seed 1) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
+| Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.8% (worst of three windows) | `make top-qos-change` |
 | Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, every register at its reset value but the real-time port's QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER 0 to 255, the port within its budget | at most 300 cycles, and within the latency budget of the specification | worst 155.9 over 5,616 reads (seeds 1 to 4), every read at least 51.1 cycles inside its budget | `make top-p3rt-rt-latency-at-reset` |
 | Real-time read by length, 1 to 16 beats one at a time, same conditions (P3RT) | at most 300 cycles, and within the latency budget | worst 123.9 (seeds 1 to 4), every read at least 84.1 cycles inside its budget | `make top-p3rt-rt-budget-at-reset` |
 | Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, at settings beyond the specification's conditions: real-time port QOS_RATE 0x0080, QOS_BURST 128, STARVE_BOUND 256 and RT_LIMIT 32, ARUSER 6 on every read, URGENCY.THRESH 8 and QUEUE_WAIT 1024, PAGE.RT_RESERVE 8, general ports at their reset QoS, at most two real-time reads outstanding | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
 | Real-time read by length, 1 to 16 beats one at a time, then 32 and 64 beats for data only (P3RT), at the same settings beyond the specification's conditions | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
 | Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
-| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 147.9 over 1,312 reads | `make top-p3rt-rt-drain-share` |
+| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 151.9 over 1,377 reads | `make top-p3rt-rt-drain-share` |
 | Urgent real-time reads arriving during a drain of row misses to one bank (P3RT) | at most 300 cycles | worst 119.9 over 40 reads | `make top-p3rt-drain-one-bank` |
-| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 1.071 and 1.549 | `make top-p3rt-share` |
-| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.181 and 2.093 | `make top-p3rt-rt-over-budget` |
+| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 1.004 and 1.042 | `make top-p3rt-share` |
+| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.072 and 1.465 | `make top-p3rt-rt-over-budget` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 25 worst, 16.8 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
 | Switch requested with 7.55 refreshes owed, eight owed before SRE, and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 14 (hold and drain), at most 8.19 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
@@ -239,19 +239,15 @@ yet built, with its reason.
   (QOS_RATE 0x0080) with every read urgent and RT_LIMIT 32, in reads of 1 to 8
   beats at random places of its own row in every bank. The reader falls short
   on either port and in either order. In its worst 10,000-cycle window it gets
-  0.987 (port 0) and 0.770 (port 1) of its share with seed 1, 0.846 and 0.824
-  with seed 2, and 0.875 and 0.784 with seed 3; with port 1 first, 0.817 (port
-  1) and 0.905 (port 0) with seed 1. In every phase the real-time port and the
-  other general port are admitted at their programmed rates (0.500 and 0.063
-  to 0.066 request per cycle), and the reader gets the rest of a channel 0
-  utilization of 0.769 to 0.816 per phase, so the shortfall follows the
-  utilization and not the port or the order. None of the admissions in the
-  failing windows is over budget, and about 20 of the 48 entries hold that
-  port's writes below WR_HIGH. The rates within budget on the channel add up
-  to 0.8125, which this traffic does not let the channel carry. The reader's
-  share is therefore bounded only by what the channel leaves after the
-  real-time port and the other general port, and it depends on the real-time
-  traffic, not only on the programmed rates. The test passes at RT_LIMIT 8
+  0.786 (port 0) and 0.885 (port 1) of its share with seed 1, and with port 1
+  first, 0.773 (port 1) and 0.796 (port 0). The real-time port and the other
+  general port are admitted at their programmed rates (0.500 and 0.061 to
+  0.064 request per cycle), and channel 0 carries 0.762 to 0.787 bursts per
+  cycle, less than the 0.8125 that the rates within budget add up to. The
+  reader's share is
+  bounded only by what the channel leaves after the real-time port and the
+  other general port, and it depends on the real-time traffic, not only on
+  the programmed rates. The test passes at RT_LIMIT 8
   (`make top-p3rt-rt-isolation-limit8`). Whether the share target assumes
   rates within what the traffic lets a channel carry is not settled.
 - `make top-isolation-deadline` fails (listed in KNOWN_FAILS). Every port
