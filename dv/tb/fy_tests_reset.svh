@@ -516,16 +516,16 @@ endclass
 // which keeps the write queue past WR_HIGH. The last port keeps urgent reads
 // on the bank the refresh order visits next and the two after it, on rows
 // that miss, so the refresh of that bank waits until eight are owed.
-// The switch is requested half a refresh interval before the device model
-// counts eight owed. An urgent refresh is served within a few cycles, so a
-// request made once eight are owed would only reach the controller after
-// that refresh. Half an interval ahead, the eighth comes due while the
-// switch stops admission and before it settles the credit.
+// The switch is requested a fifth of a refresh interval before the device
+// model counts eight owed. An urgent refresh is served within a few cycles,
+// so a request made once eight are owed would only reach the controller
+// after that refresh. A fifth of an interval ahead, the eighth comes due
+// while the switch stops admission and before it settles the credit.
 class fy_test_switch_reflimit extends fy_test_switch_loaded;
   bit drain;
   int unsigned read_rows = 4;
   longint wait_limit = 400000;  // cclk cycles to reach the limit
-  real request_lead = 0.5;  // refresh intervals
+  real request_lead = 0.2;  // refresh intervals
   real owed_in_switch;  // most owed from the request to SRE
   bit watching;
 
@@ -615,9 +615,12 @@ class fy_test_switch_reflimit extends fy_test_switch_loaded;
       end
     end
 
-    // Every read urgent at once, and a short queue wait
+    // Every read urgent at once, and a short queue wait. A deadline gives a
+    // general port no precedence at admission, so the reader's weight keeps
+    // its reads in the queue beside the floods.
     env.reg_write(REG_URGENCY, {16'd8, 8'h0, 8'd4});
     set_port_reg(env.num_ports - 1, REG_PORT_DEADLINE, 32'd1);
+    set_port_reg(env.num_ports - 1, REG_QOS_WEIGHT, {18'h0, 6'd16, 8'd8});
 
     flood_txns.delete();
     flood_beats_done = 0;
