@@ -141,7 +141,7 @@ stated.
 | Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.072 and 1.465 | `make top-p3rt-rt-over-budget` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 25 worst, 16.8 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
-| Switch requested with 7.55 refreshes owed, eight owed before SRE, and 69 write beats waiting (WR_HIGH 32) | at most 96 cycles | 14 (hold and drain), at most 8.19 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
+| Switch requested with 7.83 refreshes owed, eight owed before SRE, and 68 write beats waiting (WR_HIGH 32) | at most 96 cycles | 25 (hold) and 14 (drain), at most 8.13 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams, 8 reads at each QUEUE_WAIT | served within its wait bound | worst 78.1 cycles at QUEUE_WAIT 1024, 40.0 at QUEUE_WAIT 64 | `make top-lone-read` |
