@@ -358,8 +358,9 @@ stays inside one page, so a refusal after an allowed beat needs the regions
 to change during the burst.
 
 ``top-switch-reflimit-hold`` and ``top-switch-reflimit-drain`` request the
-switch half a refresh interval before the device model counts eight
-refreshes owed. An urgent refresh is served within a few cycles, so a switch
+switch a fifth of a refresh interval before the device model counts eight
+refreshes owed, with the urgent reader at weight 8 so that its reads stay in
+the queue beside the three floods. An urgent refresh is served within a few cycles, so a switch
 requested once eight are owed reaches the controller after that refresh.
 ``c_switch_ref_limit_wr_high`` needs the eighth to come due while the switch
 stops admission, before it settles the credit, and both tests fail unless
