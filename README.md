@@ -85,11 +85,10 @@ CI (`.ci/run`) runs `make test COVERAGE=1`, `make coverage-report` and
 the benches compile through it (cache under `build/ccache`), so the mutant
 copies rebuild only what their change reaches. Plain `make lint test elab`
 runs the same tests without coverage points. A clean-clone run of `.ci/run`
-took 104 minutes (6,215 s) on an 8-core machine that was also running two
-layouts and two netlist syntheses and builds, with a load average of 10 to
-23. The tests with coverage took about 63 minutes of that and the mutants
-about 40. The previous release's run, beside one layout and a netlist
-build, took 51 minutes.
+with an empty compiler cache took 87 minutes (5,234 s) on an 8-core machine
+that also built and ran a few single tests beside it. The mutant copies of
+the sequencer bench took longest, at about 20 minutes for its baseline
+build and run.
 
 `make test` runs every unit and top-level test, four at a time, and ends with
 a line `N passed, N failed`. A test in the known-issues list below still runs
@@ -145,7 +144,7 @@ stated.
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams, 8 reads at each QUEUE_WAIT | served within its wait bound | worst 78.1 cycles at QUEUE_WAIT 1024, 40.0 at QUEUE_WAIT 64 | `make top-lone-read` |
-| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.6% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)) | `make coverage` |
+| Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)); in that run the two refresh-limit switch tests failed before their stimulus was mended and left no coverage data | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 703 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
