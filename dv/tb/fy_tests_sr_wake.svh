@@ -330,8 +330,8 @@ class fy_test_sr_wake extends fy_test_spec;
     if (ack_at != 0 && accepted < ack_at + stop_ns * 1ns) in_window++;
     from = (accepted > ack_at) ? accepted : ack_at;
 
-    // Copy tSR into an integer first. Used directly in the real expression,
-    // the field keeps the timing fields above it in Verilator 5.052.
+    // Copy tSR into an integer first. Added to an integer inside the real
+    // expression, the field keeps the timing fields above it in Verilator 5.052.
     sr_cycles = env.dev_cfg.timing[sp].t_sr;
     limit = AckFall + restart_ns * 1ns + (sr_cycles + OverheadCycles) * period(sp);
     wait_srx(srx_before, from + limit, seen, srx_at);

@@ -336,10 +336,20 @@ yet built, with its reason.
   edges. A reading of the RTL suggests that in self-refresh the clock can be
   stopped again before that copy arrives, so that STATUS reads zero until
   the clock next runs. This is not confirmed, and no test covers it.
-- Verilator 5.052 reads a packed struct field wrongly when the field is used
-  directly in a real-valued expression (the bits above it are kept). The
-  `sr-wake` tests copy such a field into an integer first. The other tests
-  have not been searched for that pattern.
+- Verilator 5.052 reads part of a packed value wrongly (a packed struct
+  field, a part-select or bit-select, or an element of a packed array) when
+  that part is added to or subtracted from an integer and the sum is used in
+  a real-valued operation, as in `(t_sr + 96) * period`, a product with a time
+  literal, `$itor()`, a real function argument or a delay. The bits above the
+  part are kept, so the value comes out too large. The part alone in a real
+  expression, in `real'()`, in a comparison or in a `%f` format is read
+  correctly. The `sr-wake` tests copy tSR into an integer first. A cast does
+  not serve instead, because `int'(x)` multiplied by a real stops Verilator
+  with an internal error. We searched the elaborated tree (`--json-only`) of
+  every Verilator build under `dv/` for such a sum: both variants, the
+  stand-in and reference-model benches, the reduced-size builds and every
+  unit bench. No other was found. `tb_gls_x.sv` runs in Icarus and has no
+  real-valued expression.
 - The R and B write pointers cross into aclk through three synchronizer
   stages, so R and B responses take one aclk cycle more than before, and the
   read-latency counters count it.
