@@ -156,6 +156,7 @@ package fy_pkg;
     logic                  issued;    // read sent, data not yet good
     logic                  eligible;  // dependency vector empty
     logic                  urgent;
+    logic                  forcing;   // urgent enough to close another entry's row
     logic                  retried;   // read failed once
     logic [PORT_W-1:0]     port;
     logic [ROB_SLOT_W-1:0] slot;

@@ -64,6 +64,7 @@ module fy_mapq
   logic       [DEPTH-1:0][     DEPTH-1:0] dep;
   logic       [DEPTH-1:0]                 eligible;
   logic       [DEPTH-1:0]                 urgent;
+  logic       [DEPTH-1:0]                 forcing;
 
   // ADDRESS DECODE
   dram_addr_t                             adm_block;
@@ -251,7 +252,8 @@ module fy_mapq
       .adm_deadline_i (adm_deadline),
       .adm_rt_budget_i(adm_rt_budget),
       .dep_i          (dep),
-      .urgent_o       (urgent)
+      .urgent_o       (urgent),
+      .forcing_o      (forcing)
   );
 
   // ENTRY OUTPUTS
@@ -262,6 +264,7 @@ module fy_mapq
       entry_o[i].issued   = issued_q[i];
       entry_o[i].eligible = eligible[i];
       entry_o[i].urgent   = urgent[i];
+      entry_o[i].forcing  = forcing[i];
       entry_o[i].retried  = retried_q[i];
       entry_o[i].port     = port_q[i];
       entry_o[i].slot     = slot_q[i];

@@ -132,13 +132,13 @@ module fy_sched_pick
   logic [NUM_BANKS-1:0][MAX_PORTS-1:0] cap_reached;
   logic [NUM_BANKS-1:0]                open_banks;
   logic [NUM_BANKS-1:0]                reserved_banks;
-  logic [NUM_BANKS-1:0]                miss_urgent_banks;
+  logic [NUM_BANKS-1:0]                miss_forcing_banks;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       open_banks[b] = bank_i[b].open;
       reserved_banks[b] = bank_i[b].reserved;
-      miss_urgent_banks[b] = cand_i[b].miss_urgent;
+      miss_forcing_banks[b] = cand_i[b].miss_forcing;
       for (int p = 0; p < MAX_PORTS; p++) begin
         cap_reached[b][p] = (bank_i[b].streak >= hit_cap_q[p]);
       end
@@ -191,7 +191,7 @@ module fy_sched_pick
 
       cap_block[b] = hit_valid[b] && !hit_urgent[b] && cand_i[b].older_miss && cap_hit &&
           !owned_i[b];
-      urgent_force[b] = cand_i[b].miss_urgent && !hit_urgent[b] && !owned_i[b];
+      urgent_force[b] = cand_i[b].miss_forcing && !hit_urgent[b] && !owned_i[b];
       ref_lock[b] = ref_pending_i && ref_urgent_i && !ref_mask_q && (ref_bank_i == BANK_W'(b));
 
       col_ok[b] = hit_valid[b] && (hit_write_i == dir_write_i) && bank_i[b].open &&
@@ -438,7 +438,7 @@ module fy_sched_pick
   logic [      ROW_W-1:0] miss_row;
   logic                   row_open;
   logic                   row_reserved;
-  logic                   row_miss_urgent;
+  logic                   row_miss_forcing;
   logic                   row_force;
 
   always_comb begin
@@ -451,10 +451,10 @@ module fy_sched_pick
         miss_row = miss_row | entry_i[i].row;
       end
     end
-    row_open        = |(row_onehot & open_banks);
-    row_reserved    = |(row_onehot & reserved_banks);
-    row_miss_urgent = |(row_onehot & miss_urgent_banks);
-    row_force       = |(row_onehot & urgent_force);
+    row_open         = |(row_onehot & open_banks);
+    row_reserved     = |(row_onehot & reserved_banks);
+    row_miss_forcing = |(row_onehot & miss_forcing_banks);
+    row_force        = |(row_onehot & urgent_force);
   end
 
   always_comb begin
@@ -469,7 +469,7 @@ module fy_sched_pick
         row_o.cmd = CMD_ACT;
         row_o.row = row_reserved ? bank_i[row_o.bank].reserved_row : miss_row;
         row_o.idx = row_reserved ? bank_i[row_o.bank].reserved_idx : miss_idx;
-        row_o.own = row_reserved || row_miss_urgent;
+        row_o.own = row_reserved || row_miss_forcing;
       end
     end
   end

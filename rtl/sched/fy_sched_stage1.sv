@@ -35,6 +35,7 @@ module fy_sched_stage1
   logic [    DEPTH-1:0]             pending;
   logic [    DEPTH-1:0]             urgent;
   logic [    DEPTH-1:0]             urgent_entry;  // urgent, whether or not a drain holds it back
+  logic [    DEPTH-1:0]             forcing;
   logic [    DEPTH-1:0]             drain_held;
   logic [    DEPTH-1:0]             read_ready;
   logic [    DEPTH-1:0]             write_ready;
@@ -66,7 +67,8 @@ module fy_sched_stage1
       pending[i] = entry_i[i].valid && !entry_i[i].issued && entry_i[i].eligible;
       urgent_entry[i] = entry_i[i].valid && entry_i[i].urgent;
       urgent[i] = urgent_entry[i] && !drain_held[i];
-      current[i] = (entry_i[i].write == dir_write_i) || urgent[i];
+      forcing[i] = urgent[i] && entry_i[i].forcing;
+      current[i] = (entry_i[i].write == dir_write_i) || forcing[i];
       hit[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write == dir_write_i);
       hit_other[i] = pending[i] && entry_i[i].row_hit && (entry_i[i].write != dir_write_i);
       miss[i] = pending[i] && !entry_i[i].row_hit && current[i];
@@ -100,10 +102,14 @@ module fy_sched_stage1
 
   // BANK CLASSES
   // Misses rank urgent, then the current direction, then the other one. Each
-  // entry looks up which classes its own bank holds.
+  // entry looks up which classes its own bank holds. A forcing entry counts
+  // in the current direction whichever it is, but a deadline alone does not,
+  // because a row opened for it without ownership would be closed again by
+  // the current direction before its phase comes.
   logic [NUM_BANKS-1:0][DEPTH-1:0] in_bank;
   logic [NUM_BANKS-1:0]            bank_hit_urgent;
   logic [NUM_BANKS-1:0]            bank_miss_urgent;
+  logic [NUM_BANKS-1:0]            bank_miss_forcing;
   logic [NUM_BANKS-1:0]            bank_miss_current;
   logic [    DEPTH-1:0]            hit_class;
   logic [    DEPTH-1:0]            miss_class;
@@ -119,12 +125,13 @@ module fy_sched_stage1
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_hit_urgent[b]   = |(hit & urgent & in_bank[b]);
       bank_miss_urgent[b]  = |(miss & urgent & in_bank[b]);
+      bank_miss_forcing[b] = |(miss & forcing & in_bank[b]);
       bank_miss_current[b] = |(miss & in_bank[b]);
     end
     for (int i = 0; i < DEPTH; i++) begin
       hit_class[i] = hit[i] && (urgent[i] || !(|(entry_i[i].bank_oh & bank_hit_urgent)));
       miss_class[i] = miss_any[i] &&
-          (urgent[i] || (current[i] && !(|(entry_i[i].bank_oh & bank_miss_urgent))) ||
+          ((current[i] && (urgent[i] || !(|(entry_i[i].bank_oh & bank_miss_urgent)))) ||
            !(|(entry_i[i].bank_oh & bank_miss_current)));
     end
 
@@ -262,6 +269,7 @@ module fy_sched_stage1
       end
       cand_d[b].miss_valid    = |(miss_any & in_bank[b]);
       cand_d[b].miss_urgent   = bank_miss_urgent[b];
+      cand_d[b].miss_forcing  = bank_miss_forcing[b];
       cand_d[b].miss_write    = |(miss_first & write & in_bank[b]);
       cand_d[b].older_miss    = |(hit_first & older_miss & in_bank[b]);
       // The owner of the open row counts as a hit in either direction, so no
@@ -339,6 +347,8 @@ module fy_sched_stage1
     `FY_ASSERT(a_first_urgent_valid, cand_o[b].first_urgent |-> cand_o[b].first_valid, clk_i,
                rst_ni)
     `FY_ASSERT(a_miss_urgent_valid, cand_o[b].miss_urgent |-> cand_o[b].miss_valid, clk_i, rst_ni)
+    `FY_ASSERT(a_miss_forcing_urgent, cand_o[b].miss_forcing |-> cand_o[b].miss_urgent, clk_i,
+               rst_ni)
     `FY_ASSERT(a_miss_valid_first, cand_d[b].miss_valid == |(miss_first & in_bank[b]), clk_i,
                rst_ni)
   end

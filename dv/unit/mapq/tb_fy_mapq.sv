@@ -148,6 +148,7 @@ module tb_fy_mapq;
     model_entry_t                     slot                                          [DEPTH];
     bit                               dep                                           [DEPTH] [DEPTH];
     bit                               urgent                                        [DEPTH];
+    bit                               forcing                                       [DEPTH];
     bit                               left_last_cycle                               [DEPTH];
     bit                               row_hit                                       [DEPTH];
     longint unsigned                  next_seq;
@@ -174,6 +175,7 @@ module tb_fy_mapq;
     int unsigned                      quick_reuse;
     int unsigned                      inherited_cycles;
     int unsigned                      own_urgent_cycles;
+    int unsigned                      deadline_only_cycles;  // urgent, not forcing
     int unsigned                      deadlines_kept;
     int unsigned                      deadlines_dropped;
     int unsigned                      full_cycles;
@@ -199,6 +201,7 @@ module tb_fy_mapq;
       quick_reuse = 0;
       inherited_cycles = 0;
       own_urgent_cycles = 0;
+      deadline_only_cycles = 0;
       deadlines_kept = 0;
       deadlines_dropped = 0;
       full_cycles = 0;
@@ -216,6 +219,7 @@ module tb_fy_mapq;
         dropped += slot[i].valid ? 1 : 0;
         slot[i].valid = 1'b0;
         urgent[i] = 1'b0;
+        forcing[i] = 1'b0;
         row_hit[i] = 1'b0;
         left_last_cycle[i] = 1'b0;
         for (int j = 0; j < DEPTH; j++) begin
@@ -298,6 +302,14 @@ module tb_fy_mapq;
       return by_deadline || by_wait;
     endfunction
 
+    // Only the real-time budget and the queue wait let an entry close rows
+    // of other entries' hits, never a deadline.
+    function bit own_forcing(input int unsigned i, input longint unsigned c);
+      if (slot[i].rt_budget) return 1'b1;
+      return !slot[i].write && (slot[i].wait_bound != 0) &&
+          (c >= slot[i].adm_cycle + 64'(slot[i].wait_bound));
+    endfunction
+
     // CHECKS
     function void check_state(input entries_t entry, input matrix_t older, input matrix_t dut_dep,
                               input int unsigned write_count, input int unsigned read_count,
@@ -349,6 +361,10 @@ module tb_fy_mapq;
         if (entry[i].urgent !== urgent[i]) begin
           messages.push_back($sformatf(
                              "entry %0d urgent %b, expected %b", i, entry[i].urgent, urgent[i]));
+        end
+        if (entry[i].forcing !== forcing[i]) begin
+          messages.push_back($sformatf(
+                             "entry %0d forcing %b, expected %b", i, entry[i].forcing, forcing[i]));
         end
         for (int j = 0; j < DEPTH; j++) begin
           if (dut_dep[i][j] !== dep[i][j]) begin
@@ -450,6 +466,7 @@ module tb_fy_mapq;
                        input logic [NUM_BANKS-1:0][ROW_W-1:0] rows);
       bit leave[DEPTH];
       bit next_urgent[DEPTH];
+      bit next_forcing[DEPTH];
       dram_addr_t block;
       int unsigned deadline;
       bit rt_budget;
@@ -479,14 +496,21 @@ module tb_fy_mapq;
       // urgency one level per cycle
       for (int i = 0; i < DEPTH; i++) begin
         bit own;
+        bit own_force;
         bit inherited;
+        bit inherited_force;
 
         own = slot[i].valid && own_urgent(i, c, 32'(cfg.urgent_thresh));
+        own_force = slot[i].valid && own_forcing(i, c);
         inherited = 1'b0;
+        inherited_force = 1'b0;
         for (int k = 0; k < DEPTH; k++) begin
           inherited |= urgent[k] && dep[k][i];
+          inherited_force |= forcing[k] && dep[k][i];
         end
         next_urgent[i] = slot[i].valid && !leave[i] && (own || inherited);
+        next_forcing[i] = slot[i].valid && !leave[i] && (own_force || inherited_force);
+        deadline_only_cycles += (urgent[i] && !forcing[i]) ? 1 : 0;
         own_urgent_cycles += (urgent[i] && own) ? 1 : 0;
         inherited_cycles += (urgent[i] && !own && inherited) ? 1 : 0;
       end
@@ -515,6 +539,7 @@ module tb_fy_mapq;
           end
           dep_admissions += any_dep ? 1 : 0;
           next_urgent[n] = rt_budget || ((deadline != 0) && (deadline < 32'(cfg.urgent_thresh)));
+          next_forcing[n] = rt_budget;
           rt_budget_urgent += rt_budget ? 1 : 0;
           deadlines_kept += (deadline != 0) ? 1 : 0;
           deadlines_dropped += ((in.req.deadline != 0) && !in.in_budget) ? 1 : 0;
@@ -580,7 +605,8 @@ module tb_fy_mapq;
       end
 
       for (int i = 0; i < DEPTH; i++) begin
-        urgent[i] = next_urgent[i];
+        urgent[i]  = next_urgent[i];
+        forcing[i] = next_forcing[i];
       end
     endfunction
 
@@ -1392,6 +1418,7 @@ module tb_fy_mapq;
     $display("urgent cycles own %0d inherited %0d, full cycles %0d reserve cycles %0d resets %0d",
              model.own_urgent_cycles, model.inherited_cycles, model.full_cycles,
              model.reserve_cycles, resets_done);
+    $display("urgent cycles without forcing %0d", model.deadline_only_cycles);
     $display("cycles with general space only through real-time entries held %0d",
              model.held_cycles);
     $display("deadlines kept within budget %0d, dropped over budget %0d", model.deadlines_kept,
@@ -1420,6 +1447,9 @@ module tb_fy_mapq;
     if ((test_name == "urgency") && ((model.inherited_cycles == 0) ||
                                      (model.own_urgent_cycles == 0))) begin
       error("urgency test saw no inherited or no own urgency");
+    end
+    if ((test_name == "urgency") && (model.deadline_only_cycles == 0)) begin
+      error("urgency test saw no urgency from a deadline alone");
     end
     if ((test_name inside {"urgency", "budget"}) && ((model.deadlines_kept == 0) ||
                                                      (model.deadlines_dropped == 0))) begin

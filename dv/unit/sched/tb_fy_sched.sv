@@ -265,6 +265,7 @@ module tb_fy_sched;
   bit                      q_issued   [DEPTH];
   bit                      q_retried  [DEPTH];
   bit                      q_urgent   [DEPTH];
+  bit                      q_forcing  [DEPTH];  // urgent by queue wait, may close rows of hits
   bit                      q_row_hit  [DEPTH];
   int unsigned             q_port     [DEPTH];
   dram_addr_t              q_addr     [DEPTH];
@@ -305,6 +306,7 @@ module tb_fy_sched;
       q_valid[i]   = 1'b0;
       q_issued[i]  = 1'b0;
       q_urgent[i]  = 1'b0;
+      q_forcing[i] = 1'b0;
       q_row_hit[i] = 1'b0;
       q_deps[i]    = '0;
     end
@@ -1757,6 +1759,7 @@ module tb_fy_sched;
   function automatic void queue_step();
     bit          [DEPTH-1:0] freed;
     bit          [DEPTH-1:0] urgent_next;
+    bit          [DEPTH-1:0] forcing_next;
     request_t                request;
     int                      slot;
     bit                      offer;
@@ -1812,8 +1815,10 @@ module tb_fy_sched;
       end
     end
 
-    // Urgency: deadlines, waiting reads, and one level of inheritance per cycle
-    urgent_next = '0;
+    // Urgency: deadlines, waiting reads, and one level of inheritance per cycle.
+    // Only the queue wait and its inheritance make an entry forcing.
+    urgent_next  = '0;
+    forcing_next = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (!q_valid[i]) continue;
       if (!hold_model) q_wait[i]++;
@@ -1821,11 +1826,16 @@ module tb_fy_sched;
       if (q_deadline[i] == 0 && cfg.urgent_thresh != 0) urgent_next[i] = 1'b1;
       if (!q_write[i] && cfg.queue_wait_bound != 0 && cycle - q_admitted[i] >= cfg.queue_wait_bound
           ) begin
-        urgent_next[i] = 1'b1;
+        urgent_next[i]  = 1'b1;
+        forcing_next[i] = 1'b1;
       end
       if (q_urgent[i]) begin
         urgent_next[i] = 1'b1;
         urgent_next |= q_deps[i];
+      end
+      if (q_forcing[i]) begin
+        forcing_next[i] = 1'b1;
+        forcing_next |= q_deps[i];
       end
       if (q_wait[i] > longint'(watchdog)) begin
         fail($sformatf("entry %0d waited %0d cycles", i, q_wait[i]));
@@ -1833,7 +1843,8 @@ module tb_fy_sched;
       end
     end
     for (int i = 0; i < DEPTH; i++) begin
-      q_urgent[i] = q_valid[i] && urgent_next[i];
+      q_urgent[i]  = q_valid[i] && urgent_next[i];
+      q_forcing[i] = q_valid[i] && forcing_next[i];
     end
     if (urgent_rival_pair()) urgent_rivals++;
 
@@ -1856,6 +1867,7 @@ module tb_fy_sched;
       q_issued[slot] = 1'b0;
       q_retried[slot] = 1'b0;
       q_urgent[slot] = 1'b0;
+      q_forcing[slot] = 1'b0;
       q_port[slot] = request.port;
       q_addr[slot] = request.addr;
       q_stamp[slot] = stamp_next++;
@@ -1906,6 +1918,7 @@ module tb_fy_sched;
       entry[i].issued   <= q_issued[i];
       entry[i].eligible <= (q_deps[i] == 0);
       entry[i].urgent   <= q_urgent[i];
+      entry[i].forcing  <= q_forcing[i];
       entry[i].retried  <= q_retried[i];
       entry[i].port     <= PORT_W'(q_port[i]);
       entry[i].slot     <= QUEUE_IDX_W'(i);
