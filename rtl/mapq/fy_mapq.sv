@@ -358,6 +358,7 @@ module fy_mapq
 
   `FY_ASSERT(a_row_hit_live, !row_cmd_i.valid |-> row_hit_ok, clk_i, rst_ni)
   `FY_ASSERT(a_dep_on_older, dep_older_ok, clk_i, rst_ni)
+  `FY_ASSERT(a_forcing_valid, (forcing & ~valid_q) == '0, clk_i, rst_ni)
   `FY_ASSERT(a_write_count, write_count_q == write_popcount, clk_i, rst_ni)
   `FY_ASSERT(a_read_count, read_count_q == read_popcount, clk_i, rst_ni)
   `FY_ASSERT(a_rt_count, u_alloc.rt_count_q == rt_popcount, clk_i, rst_ni)

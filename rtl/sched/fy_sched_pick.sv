@@ -528,6 +528,8 @@ module fy_sched_pick
   `FY_ASSERT(a_col_entry_in_bank, (col_entry_o & ~in_bank[col_o.bank]) == '0, clk_i, rst_ni)
   `FY_ASSERT(a_row_one_entry, row_from_queue |-> $onehot(row_entry), clk_i, rst_ni)
   `FY_ASSERT(a_owner_in_open_bank, (owned_i & ~open_banks) == '0, clk_i, rst_ni)
+  `FY_ASSERT(a_reserve_forcing, row_o.valid && row_o.reserve |-> cand_i[row_o.bank].miss_forcing,
+             clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic slots_apart;
   logic inj_known;
