@@ -319,7 +319,7 @@ module fy_sched_pick
         ready_i.refpb_ok && bank_free[ref_bank_i] && ref_go;
     ref_pre_can = bank_i[ref_bank_i].open && bank_i[ref_bank_i].pre_ready &&
         bank_free[ref_bank_i] && ref_go;
-    ref_entry_urgent = cand_i[ref_bank_i].miss_urgent || cand_i[ref_bank_i].first_urgent;
+    ref_entry_urgent = cand_i[ref_bank_i].urgent_any || cand_i[ref_bank_i].first_urgent;
     ref_urgent_go = ref_pending_i && ref_urgent_i && !ref_all_i && (ref_refpb_can || ref_pre_can);
     ref_normal_refpb = ref_pending_i && !ref_urgent_i && !ref_all_i && ref_refpb_can &&
         !ref_entry_urgent;

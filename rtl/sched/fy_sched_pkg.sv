@@ -18,6 +18,7 @@ package fy_sched_pkg;
     logic              miss_valid;
     logic              miss_urgent;
     logic              miss_forcing;   // an urgent miss that may close a row of hits
+    logic              urgent_any;     // an urgent miss of either direction
     logic              miss_write;
     logic              older_miss;     // a miss older than the first hit
     logic              any_hit;        // hit for this direction, or the row's owner

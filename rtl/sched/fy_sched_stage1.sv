@@ -270,6 +270,9 @@ module fy_sched_stage1
       cand_d[b].miss_valid    = |(miss_any & in_bank[b]);
       cand_d[b].miss_urgent   = bank_miss_urgent[b];
       cand_d[b].miss_forcing  = bank_miss_forcing[b];
+      // A deadline miss of the other direction still holds off a refresh
+      // that is not urgent.
+      cand_d[b].urgent_any    = |(miss_any & urgent & in_bank[b]);
       cand_d[b].miss_write    = |(miss_first & write & in_bank[b]);
       cand_d[b].older_miss    = |(hit_first & older_miss & in_bank[b]);
       // The owner of the open row counts as a hit in either direction, so no
