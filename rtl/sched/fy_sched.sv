@@ -260,7 +260,7 @@ module fy_sched
   end
 
   // OWNED ROWS
-  // A row opened for an urgent entry is held until that entry's column
+  // A row opened for a forcing entry is held until that entry's column
   // command goes. Only a close forced from outside the queue ends it earlier,
   // and the entry then misses again. The owner is recorded one cycle after its
   // ACT, which no pick can see because the bank is busy in that cycle. Each

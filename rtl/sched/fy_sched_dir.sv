@@ -130,7 +130,7 @@ module fy_sched_dir
        (sum_i.urgent_read || (at_low && !above_high && !sum_i.read_blocked)));
 
   // OWNED ROWS
-  // A row opened for an urgent entry stays open until that entry's column
+  // A row opened for a forcing entry stays open until that entry's column
   // command goes, so outside a drain the phase follows the oldest such entry
   // ahead of every rule above, the forced write phase included. Each owner is
   // served in its own phase, and an owner that takes over is older, so the

@@ -50,7 +50,7 @@ package fy_sched_pkg;
     logic                   pre_ready;     // tRAS, tRTP and tWR met
     logic [STREAK_W-1:0]    streak;
     logic                   idle;          // open and untouched for the idle-close time
-    logic                   reserved;      // next ACT belongs to an urgent miss
+    logic                   reserved;      // next ACT belongs to a forcing miss
     logic [ROW_W-1:0]       reserved_row;
     logic [QUEUE_IDX_W-1:0] reserved_idx;
   } sched_bank_t;
@@ -86,7 +86,7 @@ package fy_sched_pkg;
     phy_cmd_e               cmd;
     logic [BANK_W-1:0]      bank;
     logic [ROW_W-1:0]       row;
-    logic                   reserve;  // PRE forced by an urgent miss
+    logic                   reserve;  // PRE forced by a forcing miss
     logic [QUEUE_IDX_W-1:0] idx;      // miss served by an ACT or PRE from the queue
     logic                   own;      // ACT opens the row for the entry idx
   } sched_row_issue_t;
