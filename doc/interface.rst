@@ -860,14 +860,26 @@ real-time read can be admitted partly within and partly over budget. Such a
 read, and every later read of its ID (which waits for it in the reorder
 buffer), is outside the 300-cycle limit.
 
-A real-time read admitted within budget is urgent from its admission until
-it leaves the queue. A queued read that has waited ``URGENCY.QUEUE_WAIT``
-cycles becomes urgent, and so does an entry whose deadline has fewer than
-``URGENCY.THRESH`` units left. Urgency passes to every older queued entry
-that the urgent entry must
-wait for (a write to the same address, for example), one level per cycle, so
-a write of a port over budget that blocks an urgent read is issued ahead of
-older writes. An urgent entry is served ahead of row hits.
+Urgency comes in two classes. A real-time read admitted within budget is
+urgent from its admission until it leaves the queue, and a queued read that
+has waited ``URGENCY.QUEUE_WAIT`` cycles becomes urgent. Both are forcing. An
+entry whose deadline has fewer than ``URGENCY.THRESH`` units left is urgent
+by deadline. Urgency passes to every older queued entry that the urgent entry
+must wait for (a write to the same address, for example), one level per
+cycle, and a forcing entry passes on forcing urgency. A write of a port over
+budget that blocks an urgent read is therefore issued ahead of older writes.
+
+An urgent entry is served ahead of the other entries of its direction, both
+for column commands and for the misses that get a row command. A forcing
+entry is also served ahead of row hits that are not urgent. It closes a row
+that holds such hits of other entries unless another entry owns the row, the
+row opened for it stays open until its column command, and its row can be
+opened while the channel serves the other direction. An entry urgent by
+deadline closes a row only when no hit of another entry waits there or
+through the ``HIT_CAP`` limit on a streak of hits, and its row is opened only
+while the channel serves its own direction. This keeps the deadlines of
+saturating ports from closing the rows of a port within budget. Both classes
+count as urgent reads in the drain rules below.
 
 Writes are drained when their count in the queue reaches
 ``WATERMARK.WR_HIGH`` and one of them is free to issue, whether or not urgent
@@ -878,14 +890,14 @@ writes have been issued in the drain or the drain has lasted
 ``DRAIN_MIN`` equals ``WR_HIGH - WR_LOW``, so urgent reads end a drain only
 through the cycle limit, which bounds their wait, while a writer that
 saturates the queue still moves its whole span per drain. Within a drain only writes
-take column commands, and a row is opened for an urgent read only in a bank
+take column commands, and a row is opened for a forcing read only in a bank
 that holds no write free to issue. After a drain that urgent reads ended, the
 channel serves reads until every read that was urgent at the turn has been
 issued, and only then can the next drain start.
 
 A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
 cycles turns the channel to writes until one write is issued or a row opened
-for an urgent read waits for its column command. A row opened for an urgent
+for a forcing read waits for its column command. A row opened for a forcing
 entry stays open until that entry's column command, unless a refresh at its
 postpone limit needs the bank. With
 ``QUEUE_WAIT`` at zero neither bound applies. The deadline of a request comes from ``PORT_DEADLINE`` on a general port

@@ -615,10 +615,11 @@ class fy_test_switch_reflimit extends fy_test_switch_loaded;
       end
     end
 
-    // Every read urgent at once, and a short queue wait. A deadline gives a
-    // general port no precedence at admission, so the reader's weight keeps
+    // Every read urgent at once and able to hold its row after one cycle in
+    // the queue, because a deadline alone never holds a row. A deadline gives
+    // a general port no precedence at admission, so the reader's weight keeps
     // its reads in the queue beside the floods.
-    env.reg_write(REG_URGENCY, {16'd8, 8'h0, 8'd4});
+    env.reg_write(REG_URGENCY, {16'd1, 8'h0, 8'd4});
     set_port_reg(env.num_ports - 1, REG_PORT_DEADLINE, 32'd1);
     set_port_reg(env.num_ports - 1, REG_QOS_WEIGHT, {18'h0, 6'd16, 8'd8});
 
