@@ -132,13 +132,13 @@ module fy_sched_pick
   logic [NUM_BANKS-1:0][MAX_PORTS-1:0] cap_reached;
   logic [NUM_BANKS-1:0]                open_banks;
   logic [NUM_BANKS-1:0]                reserved_banks;
-  logic [NUM_BANKS-1:0]                miss_urgent_banks;
+  logic [NUM_BANKS-1:0]                miss_forcing_banks;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       open_banks[b] = bank_i[b].open;
       reserved_banks[b] = bank_i[b].reserved;
-      miss_urgent_banks[b] = cand_i[b].miss_urgent;
+      miss_forcing_banks[b] = cand_i[b].miss_forcing;
       for (int p = 0; p < MAX_PORTS; p++) begin
         cap_reached[b][p] = (bank_i[b].streak >= hit_cap_q[p]);
       end
@@ -191,7 +191,7 @@ module fy_sched_pick
 
       cap_block[b] = hit_valid[b] && !hit_urgent[b] && cand_i[b].older_miss && cap_hit &&
           !owned_i[b];
-      urgent_force[b] = cand_i[b].miss_urgent && !hit_urgent[b] && !owned_i[b];
+      urgent_force[b] = cand_i[b].miss_forcing && !hit_urgent[b] && !owned_i[b];
       ref_lock[b] = ref_pending_i && ref_urgent_i && !ref_mask_q && (ref_bank_i == BANK_W'(b));
 
       col_ok[b] = hit_valid[b] && (hit_write_i == dir_write_i) && bank_i[b].open &&
@@ -319,7 +319,7 @@ module fy_sched_pick
         ready_i.refpb_ok && bank_free[ref_bank_i] && ref_go;
     ref_pre_can = bank_i[ref_bank_i].open && bank_i[ref_bank_i].pre_ready &&
         bank_free[ref_bank_i] && ref_go;
-    ref_entry_urgent = cand_i[ref_bank_i].miss_urgent || cand_i[ref_bank_i].first_urgent;
+    ref_entry_urgent = cand_i[ref_bank_i].urgent_any || cand_i[ref_bank_i].first_urgent;
     ref_urgent_go = ref_pending_i && ref_urgent_i && !ref_all_i && (ref_refpb_can || ref_pre_can);
     ref_normal_refpb = ref_pending_i && !ref_urgent_i && !ref_all_i && ref_refpb_can &&
         !ref_entry_urgent;
@@ -438,7 +438,7 @@ module fy_sched_pick
   logic [      ROW_W-1:0] miss_row;
   logic                   row_open;
   logic                   row_reserved;
-  logic                   row_miss_urgent;
+  logic                   row_miss_forcing;
   logic                   row_force;
 
   always_comb begin
@@ -451,10 +451,10 @@ module fy_sched_pick
         miss_row = miss_row | entry_i[i].row;
       end
     end
-    row_open        = |(row_onehot & open_banks);
-    row_reserved    = |(row_onehot & reserved_banks);
-    row_miss_urgent = |(row_onehot & miss_urgent_banks);
-    row_force       = |(row_onehot & urgent_force);
+    row_open         = |(row_onehot & open_banks);
+    row_reserved     = |(row_onehot & reserved_banks);
+    row_miss_forcing = |(row_onehot & miss_forcing_banks);
+    row_force        = |(row_onehot & urgent_force);
   end
 
   always_comb begin
@@ -469,7 +469,7 @@ module fy_sched_pick
         row_o.cmd = CMD_ACT;
         row_o.row = row_reserved ? bank_i[row_o.bank].reserved_row : miss_row;
         row_o.idx = row_reserved ? bank_i[row_o.bank].reserved_idx : miss_idx;
-        row_o.own = row_reserved || row_miss_urgent;
+        row_o.own = row_reserved || row_miss_forcing;
       end
     end
   end
@@ -528,6 +528,8 @@ module fy_sched_pick
   `FY_ASSERT(a_col_entry_in_bank, (col_entry_o & ~in_bank[col_o.bank]) == '0, clk_i, rst_ni)
   `FY_ASSERT(a_row_one_entry, row_from_queue |-> $onehot(row_entry), clk_i, rst_ni)
   `FY_ASSERT(a_owner_in_open_bank, (owned_i & ~open_banks) == '0, clk_i, rst_ni)
+  `FY_ASSERT(a_reserve_forcing, row_o.valid && row_o.reserve |-> cand_i[row_o.bank].miss_forcing,
+             clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic slots_apart;
   logic inj_known;
