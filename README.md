@@ -128,6 +128,7 @@ stated.
 | Data-bus utilization, random 64 B, 2:1 reads to writes | at least 60% per channel | 64.8% and 63.8% | `make top-perf-rand` |
 | Share of a port programmed to 25% beside three saturating ports | at least 95% in every 10,000-cycle window | 99.8% (worst window) | `make top-isolation` |
 | Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.5% (worst window of the eight tests, seed 1) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
+| Share of a port programmed to 25% beside three saturating ports with PORT_DEADLINE 8 and URGENCY.THRESH 16, 2-beat reads and writes | at least 95% in every 10,000-cycle window | 108.8% (worst window over seeds 1 to 6) | `make top-isolation-deadline` |
 | Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.8% (worst of three windows) | `make top-qos-change` |
 | Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, every register at its reset value but the real-time port's QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER 0 to 255, the port within its budget | at most 300 cycles, and within the latency budget of the specification | worst 155.9 over 5,616 reads (seeds 1 to 4), every read at least 51.1 cycles inside its budget | `make top-p3rt-rt-latency-at-reset` |
 | Real-time read by length, 1 to 16 beats one at a time, same conditions (P3RT) | at most 300 cycles, and within the latency budget | worst 123.9 (seeds 1 to 4), every read at least 84.1 cycles inside its budget | `make top-p3rt-rt-budget-at-reset` |
@@ -140,14 +141,14 @@ stated.
 | Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.072 and 1.465 | `make top-p3rt-rt-over-budget` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 25 worst, 16.8 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
-| Switch requested with 7.83 refreshes owed, eight owed before SRE, and 68 write beats waiting (WR_HIGH 32) | at most 96 cycles | 25 (hold) and 14 (drain), at most 8.13 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
+| Switch requested with 7.83 refreshes owed, eight owed before SRE, and 68 write beats waiting (WR_HIGH 32) | at most 96 cycles | 25 (hold) and 14 (drain), at most 8.12 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
 | Switch exactly at the settle bound (Na + Nb = 14) and one step past it, requested with eight owed, hold (SP0 to SP2) and drain (SP0 to SP1) | past the bound refused, every bank within its postpone limit | refused past the bound, at most 8.28 owed in absolute time, no device violation | `make top-switch-refedge-hold`, `make top-switch-refedge-drain` |
 | Idle channel with every bank left open, PD_IDLE of two tREFIpb, 64 idle intervals | in power-down most of the period | 87.3% at SP1, 81.7% at SP2 (worst round and channel) | `make top-pd-idle-sp1`, `make top-pd-idle-sp2` |
 | Lone read behind three write streams, 8 reads at each QUEUE_WAIT | served within its wait bound | worst 78.1 cycles at QUEUE_WAIT 1024, 40.0 at QUEUE_WAIT 64 | `make top-lone-read` |
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)); in that run the two refresh-limit switch tests failed before their stimulus was mended and left no coverage data | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 703 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 707 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +558.5 ps worst over every clock; 525,408 cells, 37 macros (same RTL) | `make synth-p3rt` |
@@ -249,19 +250,6 @@ yet built, with its reason.
   the programmed rates. The test passes at RT_LIMIT 8
   (`make top-p3rt-rt-isolation-limit8`). Whether the share target assumes
   rates within what the traffic lets a channel carry is not settled.
-- `make top-isolation-deadline` fails (listed in KNOWN_FAILS). Every port
-  has QOS_RATE 0x0040, QOS_BURST 64 and weight 1, and the three ports that
-  saturate with 2-beat reads and writes have PORT_DEADLINE 8 with
-  URGENCY.THRESH 16. Port 3, reading sequential 8-beat bursts, gets 0.626 to
-  0.678 of its share in its worst 10,000-cycle window over seeds 1 to 6,
-  against 0.95. With the deadlines at zero the same traffic gives it 1.36
-  (seed 1). A deadline below the threshold makes every entry of the
-  saturating ports urgent from admission, and urgent entries are served
-  ahead of row hits, so the data bus carries 0.46 to 0.48 bursts per cycle
-  per channel, less than the 0.5 that the four programmed rates add up to.
-  Neither a general port's urgency at admission (it takes no precedence
-  there) nor the margin kept free of over-budget admissions changes that;
-  the order of service in the queue does.
 - The ARUSER deadline of the real-time port changes the service of no
   read. A read within budget is urgent from its admission, so that the
   300-cycle limit holds at every ARUSER value, and a read over budget enters
