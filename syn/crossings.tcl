@@ -17,6 +17,31 @@ proc fy_is_reset_sync_flop {cell_name} {
     $cell_name]
 }
 
+# FANOUT
+# Every pin that get_fanout -flat reaches from the given pins, as a dict keyed
+# by pin. get_fanout walks the cone of each start pin on its own, which does
+# not finish on a variant top, so the cone is walked here one pin level at a
+# time from the whole front, and every pin is expanded once. get_fanout stops
+# at endpoints by itself, so the front needs no filtering.
+proc fy_fanout_pins {pins} {
+  set reached [dict create]
+  foreach pin $pins {
+    dict set reached $pin 1
+  }
+  set front $pins
+  while {[llength $front] > 0} {
+    set next {}
+    foreach pin [get_fanout -from $front -pin_levels 1 -flat] {
+      if {![dict exists $reached $pin]} {
+        dict set reached $pin 1
+        lappend next $pin
+      }
+    }
+    set front $next
+  }
+  return $reached
+}
+
 proc fy_crossings {corner} {
   global fy_crossing_limit sta_recovery_removal_checks_enabled
   set checked 0
@@ -48,18 +73,14 @@ proc fy_crossings {corner} {
       if {[dict exists $cut_pins $name]} {
         continue
       }
-      dict set names $name 1
+      dict set names $pin $name
     }
     dict set capture_pins [get_name $clock] $names
   }
 
   foreach launch [all_clocks] {
     set launch_name [get_name $launch]
-    set launch_pins [all_registers -clock $launch -output_pins]
-    set reached {}
-    if {[llength $launch_pins] > 0} {
-      set reached [lmap pin [get_fanout -from $launch_pins -endpoints_only -flat] {get_full_name $pin}]
-    }
+    set reached [fy_fanout_pins [all_registers -clock $launch -output_pins]]
 
     foreach capture [all_clocks] {
       set capture_name [get_name $capture]
@@ -92,11 +113,14 @@ proc fy_crossings {corner} {
       }
 
       # UNTIMED ENDPOINTS
-      set names [dict get $capture_pins $capture_name]
-      foreach pin [lsort -unique $reached] {
-        if {[dict exists $names $pin] && ![dict exists $timed $pin]} {
-          lappend unconstrained "$launch_name to $capture_name at $pin, not timed"
+      set untimed {}
+      dict for {pin name} [dict get $capture_pins $capture_name] {
+        if {[dict exists $reached $pin] && ![dict exists $timed $name]} {
+          lappend untimed $name
         }
+      }
+      foreach name [lsort $untimed] {
+        lappend unconstrained "$launch_name to $capture_name at $name, not timed"
       }
 
       report_checks -path_delay max -corner $corner -from $launch -to $capture \
