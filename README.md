@@ -152,7 +152,7 @@ stated.
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +464 ps worst over every clock; 644,638 cells, 46 macros (RTL before the drain, budget, sequencer and port changes) | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +558.5 ps worst over every clock; 525,408 cells, 37 macros (same RTL) | `make synth-p3rt` |
-| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +91.7 ps worst, +492.5 ps register to register; 64,948 cells, 7,722 µm² | `make synth-unit UNIT=fy_sched` |
+| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +204.2 ps worst, +561.4 ps register to register; 67,802 cells, 8,020 µm² | `make synth-unit UNIT=fy_sched` |
 
 The variant figures of `make synth` come from runs on a machine shared with
 other builds (3,136 s for P4 and 2,604 s for P3RT). Synthesis of a whole
@@ -199,20 +199,20 @@ with the 256-bit datapath and every clock kept.
 | fy_refresh | 393 | full | +950.4 / +1,106.9 | +46.6 / +47.2 | 0 | 7 min | pass | `make pnr-fy_refresh` |
 | fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
 | fy_qos | 12,154 | `NUM_PORTS=4` | +347.5 / +843.7 | +45.1 / +37.2 | 0 | 144 min | pass | `make pnr-fy_qos` |
-| fy_fsw | 5,497 | full | +721.5 / +1,516.6 | +47.8 / +30.7 | 0 | 61 min | pass | `make pnr-fy_fsw` |
+| fy_fsw | 5,495 | full | +694.3 / +1,496.0 | +45.1 / +28.2 | 0 | 28 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
 | fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
 
-Every row was laid out under the SDC before the crossing bound. None of the
-units laid out so far has a second clock, so the bound does not change their
-figures, but fy_regs, fy_port and the real-time port, which hold every
-crossing, have no layout yet. The rows are on RTL older than this release:
-fy_refresh, fy_rdret and fy_sched are unchanged since their runs, fy_mapq
-and fy_qos have since changed in admission and urgency, and fy_fsw in its
-step-down target, its self-refresh exit and its self-refresh wake.
+fy_fsw was laid out with the crossing bound, and every other row under the
+SDC before it. None of the units laid out so far has a second clock, so the
+bound does not change their figures, but fy_regs, fy_port and the real-time
+port, which hold every crossing, have no layout yet. fy_refresh, fy_rdret
+and fy_fsw are on this release's RTL. fy_mapq and fy_qos have since changed
+in admission and urgency, and fy_mapq and fy_sched in the split of urgency
+into forcing and deadline classes.
 fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route
 of fy_qos was stopped once by the machine's memory limit while other builds
 ran, and restarted from its global route; its run time adds both parts.
@@ -269,18 +269,20 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret and fy_sched pass on this release's
-  RTL. fy_mapq, fy_qos and fy_fsw passed on earlier RTL and have not been
-  laid out again since their changes in this release (after synthesis
-  fy_qos has +612.3 ps at 11,974 cells, fy_mapq at 48 entries +703.1 ps at
-  49,594 cells, and fy_fsw +745.6 ps at 5,495 cells, `make synth-unit`).
-  fy_regs, fy_port and the real-time port have no layout yet, so no crossing
-  has been signed off after layout. The detailed route of fy_port took 63
-  minutes for its first pass (9,134 violations left, peak 11.1 GB) and had
-  not ended its repair passes when the run was stopped.
-  Two detailed routes of about 30,000 cells do not fit in the 23 GB of the
-  machine together, so the real-time port was held before its detailed
-  route. The reference is one register clock pin, so the skew within a unit
+- `make pnr`: fy_refresh, fy_rdret and fy_fsw pass on this release's
+  RTL, fy_fsw with the crossing bound. fy_mapq, fy_qos and fy_sched passed
+  on earlier RTL and have not been laid out again since their changes in
+  this release (after synthesis fy_qos has +612.3 ps at 11,974 cells,
+  fy_mapq at 48 entries +707.0 ps at 51,924 cells, and fy_sched at 48
+  entries +204.2 ps at 67,802 cells, `make synth-unit`). fy_regs, fy_port
+  and the real-time port have no layout yet, so no crossing has been signed
+  off after layout. The detailed route of fy_port took 63 minutes for its
+  first pass (9,134 violations left, peak 11.1 GB) and had not ended its
+  repair passes when the run was stopped. A later run of fy_port reached
+  its detailed route in 37 minutes and one of fy_regs its global route in
+  about 50, both beside other layouts, and both were stopped there. The
+  detailed route of fy_qos alone peaked at 12.6 GB, so two detailed routes
+  of this size do not fit in the 23 GB of the machine together. The reference is one register clock pin, so the skew within a unit
   (164 to 234 ps of WC insertion delay on fy_mapq) shows as a change in the
   port budget of the other registers.
 - The crossing check finds an untimed crossing only where it starts at a
