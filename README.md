@@ -198,7 +198,7 @@ with the 256-bit datapath and every clock kept.
 |---|---|---|---|---|---|---|---|---|
 | fy_refresh | 393 | full | +950.4 / +1,106.9 | +46.6 / +47.2 | 0 | 7 min | pass | `make pnr-fy_refresh` |
 | fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
-| fy_qos | 12,154 | `NUM_PORTS=4` | +347.5 / +843.7 | +45.1 / +37.2 | 0 | 144 min | pass | `make pnr-fy_qos` |
+| fy_qos | 11,974 | `NUM_PORTS=4` | +560.4 / +935.8 | +46.8 / +32.2 | 0 | 131 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,495 | full | +694.3 / +1,496.0 | +45.1 / +28.2 | 0 | 28 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
@@ -206,19 +206,17 @@ with the 256-bit datapath and every clock kept.
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | not run | | | | not run | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
 
-fy_fsw was laid out with the crossing bound, and every other row under the
-SDC before it. None of the units laid out so far has a second clock, so the
-bound does not change their figures, but fy_regs, fy_port and the real-time
-port, which hold every crossing, have no layout yet. fy_refresh, fy_rdret
-and fy_fsw are on this release's RTL. fy_mapq and fy_qos have since changed
-in admission and urgency, and fy_mapq and fy_sched in the split of urgency
-into forcing and deadline classes.
-fy_sched passes at the slow corner with 11.1 ps to spare. The detailed route
-of fy_qos was stopped once by the machine's memory limit while other builds
-ran, and restarted from its global route; its run time adds both parts.
-The real-time port row is fy_port as P3RT instantiates it
-(`PORT_ID=2`, `READ_ONLY=1`, `USE_ARUSER=1`) at the sizes of
-`PNR_PARAMS_fy_port_rt`. Under the earlier SDC, which timed ports against one
+fy_fsw and fy_qos were laid out with the crossing bound, and every other
+row under the SDC before it. None of the units laid out so far has a second
+clock, so the bound does not change their figures, but fy_regs, fy_port and
+the real-time port, which hold every crossing, have no layout yet.
+fy_refresh, fy_rdret, fy_fsw and fy_qos are on this release's RTL. fy_mapq
+has since changed in admission and urgency, and fy_mapq and fy_sched in the
+split of urgency into forcing and deadline classes. fy_qos ran beside other
+layouts and syntheses, so its run time is long for its size.
+fy_sched passes at the slow corner with 11.1 ps to spare. The real-time
+port row is fy_port as P3RT instantiates it (`PORT_ID=2`, `READ_ONLY=1`,
+`USE_ARUSER=1`) at the sizes of `PNR_PARAMS_fy_port_rt`. Under the earlier SDC, which timed ports against one
 estimated insertion delay for both corners, fy_fsw and fy_rdret passed with
 fast-corner hold margins of +9.3 and +3.5 ps, and fy_qos stopped in clock
 tree synthesis with hold at -30.5 ps. With the reference pin fy_refresh kept
@@ -269,12 +267,12 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret and fy_fsw pass on this release's
-  RTL, fy_fsw with the crossing bound. fy_mapq, fy_qos and fy_sched passed
-  on earlier RTL and have not been laid out again since their changes in
-  this release (after synthesis fy_qos has +612.3 ps at 11,974 cells,
-  fy_mapq at 48 entries +707.0 ps at 51,924 cells, and fy_sched at 48
-  entries +204.2 ps at 67,802 cells, `make synth-unit`). fy_regs, fy_port
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw and fy_qos pass on this
+  release's RTL, fy_fsw and fy_qos with the crossing bound. fy_mapq and
+  fy_sched passed on earlier RTL and have not been laid out again since
+  their changes in this release (after synthesis fy_mapq at 48 entries has
+  +707.0 ps at 51,924 cells, and fy_sched at 48 entries +204.2 ps at 67,802
+  cells, `make synth-unit`). fy_regs, fy_port
   and the real-time port have no layout yet, so no crossing has been signed
   off after layout. The detailed route of fy_port took 63 minutes for its
   first pass (9,134 violations left, peak 11.1 GB) and had not ended its
