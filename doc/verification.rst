@@ -360,8 +360,10 @@ to change during the burst.
 ``top-switch-reflimit-hold`` and ``top-switch-reflimit-drain`` request the
 switch a fifth of a refresh interval before the device model counts eight
 refreshes owed, with the urgent reader at weight 8 so that its reads stay in
-the queue beside the three floods. An urgent refresh is served within a few cycles, so a switch
-requested once eight are owed reaches the controller after that refresh.
+the queue beside the three floods. Its reads hold their rows through a queue
+wait of one cycle, because a deadline alone holds no row. An urgent refresh
+is served within a few cycles, so a switch requested once eight are owed
+reaches the controller after that refresh.
 ``c_switch_ref_limit_wr_high`` needs the eighth to come due while the switch
 stops admission, before it settles the credit, and both tests fail unless
 eight were owed between the request and SRE.
