@@ -101,8 +101,9 @@ module fy_sched_stage1
   end
 
   // BANK CLASSES
-  // Misses rank urgent, then the current direction, then the other one. Each
-  // entry looks up which classes its own bank holds. A forcing entry counts
+  // Misses rank urgent in the current direction, then the rest of the current
+  // direction, then the other one. Each entry looks up which classes its own
+  // bank holds. A forcing entry counts
   // in the current direction whichever it is, but a deadline alone does not,
   // because a row opened for it without ownership would be closed again by
   // the current direction before its phase comes.
