@@ -2014,10 +2014,168 @@ module tb_fy_fsw;
              14 + int'(one_past));
   endtask
 
+  // TEST PROCESSES
+  // Each test runs in a process of its own. Verilator inlines every task
+  // into the process that calls it, so one process holding all the tests
+  // became one C++ function of about 190,000 lines, whose compile alone
+  // outlasted the build limit on a loaded machine.
+  string test;
+  bit    test_go;
+  bit    test_done;
+
+  initial begin
+    wait (test_go);
+    if (test == "main") begin
+      test_main();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "step_order") begin
+      run_init($urandom_range(2));
+      test_step_order();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "step_same_target") begin
+      run_init($urandom_range(2));
+      test_step_same_target();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "step_fixed_target") begin
+      run_init($urandom_range(2));
+      test_step_fixed_target();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_command_switch") begin
+      run_init($urandom_range(2));
+      test_sr_command_switch();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_stop_wake") begin
+      run_init($urandom_range(2));
+      test_sr_stop_wake();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_idle_restart") begin
+      run_init($urandom_range(2));
+      test_sr_idle_restart();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "step_floor_events") begin
+      run_init($urandom_range(2));
+      test_step_floor_events();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_port_reset") begin
+      run_init($urandom_range(2));
+      test_sr_port_reset();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "pd_refresh") begin
+      run_init($urandom_range(2));
+      test_pd_refresh();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_status_hold") begin
+      run_init($urandom_range(2));
+      test_sr_status_hold();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_entry_window") begin
+      run_init($urandom_range(2));
+      test_sr_entry_window();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "pd_race") begin
+      run_init($urandom_range(2));
+      test_pd_race();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "pd_reentry") begin
+      run_init($urandom_range(2));
+      test_pd_reentry();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "refuse") begin
+      run_init($urandom_range(2));
+      test_refuse();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_bound") begin
+      test_sr_bound(1'b0);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test == "sr_past_bound") begin
+      test_sr_bound(1'b1);
+      test_done = 1'b1;
+    end
+  end
+
   // MAIN
   initial begin
     int unsigned seed;
-    string       test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "main";
     void'($urandom(seed));
@@ -2029,68 +2187,15 @@ module tb_fy_fsw;
     cresetn = 1'b1;
     wait (rst_n);
 
-    case (test)
-      "main":  test_main();
-      "step_order": begin
-        run_init($urandom_range(2));
-        test_step_order();
-      end
-      "step_same_target": begin
-        run_init($urandom_range(2));
-        test_step_same_target();
-      end
-      "step_fixed_target": begin
-        run_init($urandom_range(2));
-        test_step_fixed_target();
-      end
-      "sr_command_switch": begin
-        run_init($urandom_range(2));
-        test_sr_command_switch();
-      end
-      "sr_stop_wake": begin
-        run_init($urandom_range(2));
-        test_sr_stop_wake();
-      end
-      "sr_idle_restart": begin
-        run_init($urandom_range(2));
-        test_sr_idle_restart();
-      end
-      "step_floor_events": begin
-        run_init($urandom_range(2));
-        test_step_floor_events();
-      end
-      "sr_port_reset": begin
-        run_init($urandom_range(2));
-        test_sr_port_reset();
-      end
-      "pd_refresh": begin
-        run_init($urandom_range(2));
-        test_pd_refresh();
-      end
-      "sr_status_hold": begin
-        run_init($urandom_range(2));
-        test_sr_status_hold();
-      end
-      "sr_entry_window": begin
-        run_init($urandom_range(2));
-        test_sr_entry_window();
-      end
-      "pd_race": begin
-        run_init($urandom_range(2));
-        test_pd_race();
-      end
-      "pd_reentry": begin
-        run_init($urandom_range(2));
-        test_pd_reentry();
-      end
-      "refuse": begin
-        run_init($urandom_range(2));
-        test_refuse();
-      end
-      "sr_bound": test_sr_bound(1'b0);
-      "sr_past_bound": test_sr_bound(1'b1);
-      default: check(1'b0, $sformatf("unknown test %s", test));
-    endcase
+    if (test inside {"main", "step_order", "step_same_target", "step_fixed_target",
+                     "sr_command_switch", "sr_stop_wake", "sr_idle_restart", "step_floor_events",
+                     "sr_port_reset", "pd_refresh", "sr_status_hold", "sr_entry_window",
+                     "pd_race", "pd_reentry", "refuse", "sr_bound", "sr_past_bound"}) begin
+      test_go = 1'b1;
+      wait (test_done);
+    end else begin
+      check(1'b0, $sformatf("unknown test %s", test));
+    end
     if (test inside {"pd_refresh", "pd_race", "pd_reentry"}) begin
       check_switch_handshakes("switch after power-down");
     end
