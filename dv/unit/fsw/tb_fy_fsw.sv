@@ -2023,155 +2023,34 @@ module tb_fy_fsw;
   bit    test_go;
   bit    test_done;
 
-  initial begin
-    wait (test_go);
-    if (test == "main") begin
-      test_main();
-      test_done = 1'b1;
-    end
+`define FY_FSW_TEST(NAME, BODY) \
+  initial begin \
+    wait (test_go); \
+    if (test == NAME) begin \
+      BODY \
+      test_done = 1'b1; \
+    end \
   end
 
-  initial begin
-    wait (test_go);
-    if (test == "step_order") begin
-      run_init($urandom_range(2));
-      test_step_order();
-      test_done = 1'b1;
-    end
-  end
+  `FY_FSW_TEST("main", test_main();)
+  `FY_FSW_TEST("step_order", run_init($urandom_range(2)); test_step_order();)
+  `FY_FSW_TEST("step_same_target", run_init($urandom_range(2)); test_step_same_target();)
+  `FY_FSW_TEST("step_fixed_target", run_init($urandom_range(2)); test_step_fixed_target();)
+  `FY_FSW_TEST("sr_command_switch", run_init($urandom_range(2)); test_sr_command_switch();)
+  `FY_FSW_TEST("sr_stop_wake", run_init($urandom_range(2)); test_sr_stop_wake();)
+  `FY_FSW_TEST("sr_idle_restart", run_init($urandom_range(2)); test_sr_idle_restart();)
+  `FY_FSW_TEST("step_floor_events", run_init($urandom_range(2)); test_step_floor_events();)
+  `FY_FSW_TEST("sr_port_reset", run_init($urandom_range(2)); test_sr_port_reset();)
+  `FY_FSW_TEST("pd_refresh", run_init($urandom_range(2)); test_pd_refresh();)
+  `FY_FSW_TEST("sr_status_hold", run_init($urandom_range(2)); test_sr_status_hold();)
+  `FY_FSW_TEST("sr_entry_window", run_init($urandom_range(2)); test_sr_entry_window();)
+  `FY_FSW_TEST("pd_race", run_init($urandom_range(2)); test_pd_race();)
+  `FY_FSW_TEST("pd_reentry", run_init($urandom_range(2)); test_pd_reentry();)
+  `FY_FSW_TEST("refuse", run_init($urandom_range(2)); test_refuse();)
+  `FY_FSW_TEST("sr_bound", test_sr_bound(1'b0);)
+  `FY_FSW_TEST("sr_past_bound", test_sr_bound(1'b1);)
 
-  initial begin
-    wait (test_go);
-    if (test == "step_same_target") begin
-      run_init($urandom_range(2));
-      test_step_same_target();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "step_fixed_target") begin
-      run_init($urandom_range(2));
-      test_step_fixed_target();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_command_switch") begin
-      run_init($urandom_range(2));
-      test_sr_command_switch();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_stop_wake") begin
-      run_init($urandom_range(2));
-      test_sr_stop_wake();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_idle_restart") begin
-      run_init($urandom_range(2));
-      test_sr_idle_restart();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "step_floor_events") begin
-      run_init($urandom_range(2));
-      test_step_floor_events();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_port_reset") begin
-      run_init($urandom_range(2));
-      test_sr_port_reset();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "pd_refresh") begin
-      run_init($urandom_range(2));
-      test_pd_refresh();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_status_hold") begin
-      run_init($urandom_range(2));
-      test_sr_status_hold();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_entry_window") begin
-      run_init($urandom_range(2));
-      test_sr_entry_window();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "pd_race") begin
-      run_init($urandom_range(2));
-      test_pd_race();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "pd_reentry") begin
-      run_init($urandom_range(2));
-      test_pd_reentry();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "refuse") begin
-      run_init($urandom_range(2));
-      test_refuse();
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_bound") begin
-      test_sr_bound(1'b0);
-      test_done = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_go);
-    if (test == "sr_past_bound") begin
-      test_sr_bound(1'b1);
-      test_done = 1'b1;
-    end
-  end
+`undef FY_FSW_TEST
 
   // MAIN
   initial begin
