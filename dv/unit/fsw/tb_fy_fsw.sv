@@ -2019,14 +2019,18 @@ module tb_fy_fsw;
   // into the process that calls it, so one process holding all the tests
   // became one C++ function of about 190,000 lines, whose compile alone
   // outlasted the build limit on a loaded machine.
+  // The process whose name matches marks the test found before its first
+  // wait, so the main process needs no list of names.
   string test;
   bit    test_go;
+  bit    test_found;
   bit    test_done;
 
 `define FY_FSW_TEST(NAME, BODY) \
   initial begin \
     wait (test_go); \
     if (test == NAME) begin \
+      test_found = 1'b1; \
       BODY \
       test_done = 1'b1; \
     end \
@@ -2066,15 +2070,10 @@ module tb_fy_fsw;
     cresetn = 1'b1;
     wait (rst_n);
 
-    if (test inside {"main", "step_order", "step_same_target", "step_fixed_target",
-                     "sr_command_switch", "sr_stop_wake", "sr_idle_restart", "step_floor_events",
-                     "sr_port_reset", "pd_refresh", "sr_status_hold", "sr_entry_window",
-                     "pd_race", "pd_reentry", "refuse", "sr_bound", "sr_past_bound"}) begin
-      test_go = 1'b1;
-      wait (test_done);
-    end else begin
-      check(1'b0, $sformatf("unknown test %s", test));
-    end
+    test_go = 1'b1;
+    #1;
+    if (test_found) wait (test_done);
+    else check(1'b0, $sformatf("unknown test %s", test));
     if (test inside {"pd_refresh", "pd_race", "pd_reentry"}) begin
       check_switch_handshakes("switch after power-down");
     end

@@ -209,10 +209,11 @@ with the 256-bit datapath and every clock kept.
 fy_fsw, fy_qos and fy_port were laid out with the crossing bound, and every
 other row under the SDC before it. Of the units laid out, only fy_port has a
 second clock: its 1,196 crossing paths all have the bound, with at least
-+2,067.0 ps (WC) and +2,627.4 ps (BC) to spare, and the 8 clear pins of its
-reset synchronizers are the only pins cut. fy_regs and the real-time port,
-which hold the other crossings, have no layout yet. fy_refresh, fy_rdret,
-fy_fsw, fy_qos and fy_port are on this release's RTL. fy_mapq
+2,067.0 ps (WC) and 2,627.4 ps (BC) to spare, the 8 clear pins of its reset
+synchronizers are cut by name, and no clear pin is reached across clocks.
+fy_regs and the real-time port, which hold the other crossings, have no
+layout yet. fy_refresh, fy_rdret, fy_fsw, fy_qos and fy_port are on this
+release's RTL. fy_mapq
 has since changed in admission and urgency, and fy_mapq and fy_sched in the
 split of urgency into forcing and deadline classes. fy_qos ran beside other
 layouts and syntheses, so its run time is long for its size.
@@ -280,8 +281,8 @@ yet built, with its reason.
   layouts and was stopped there. The detailed route of fy_qos alone peaked
   at 12.6 GB, so two detailed routes of this size do not fit in the 23 GB of
   the machine together. The reference is one register clock pin, so the
-  skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows as a change in the
-  port budget of the other registers.
+  skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
+  as a change in the port budget of the other registers.
 - The crossing check finds an untimed crossing only where it starts at a
   register or macro and ends at a register or macro pin. A crossing from an
   input port or into an output port is counted when it is timed, but one
