@@ -816,10 +816,12 @@ port over budget. A real-time request over budget is admitted under rule 4,
 or under rule 1 once it has waited the port's own ``STARVE_BOUND`` (0x20C).
 
 A port can use a slot when it has a request for that channel and the queue of
-the channel has an entry for it. Each queue keeps a reserve for the real-time
-port of ``PAGE.RT_RESERVE`` entries less the entries that port already holds
-in the queue, whether admitted within or over budget, and never less than
-zero. A general port has an entry only while more entries are free than the
+the channel has an entry for it. On P3RT each queue keeps a reserve for the
+real-time port of ``PAGE.RT_RESERVE`` entries, or 16 if that is smaller, less
+the entries that port already holds in the queue, whether admitted within or
+over budget, and never less than zero. Sixteen entries hold every request of
+a 16-beat read, so a read of the port that finds none of its entries in the
+queue is admitted without waiting for an entry to leave. A general port has an entry only while more entries are free than the
 reserve, and the real-time port while one is free. Under rule 4 a port
 needs the over-budget margin of 12 entries (a quarter of the queue) free
 beyond that, so idle slots go to ports over budget only while a port within
@@ -1008,9 +1010,10 @@ every register as it was:
   tRAS, tRTP, tWR and tXP and a wait of 0 is taken as 1 (the self-refresh
   entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
-  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0
-  no longer holds, with the fields taken after the byte strobes are applied
-  (the watermark rule).
+  <= 48 - R, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0 no
+  longer holds, with the fields taken after the byte strobes are applied (the
+  watermark rule). R is the reserve of the real-time port, that is
+  RT_RESERVE on P4 and the larger of RT_RESERVE and 16 on P3RT.
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -1091,8 +1094,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
-       Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0),
+       taken as 16 on P3RT when smaller, unused on P4. Refused with
+       ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column
        command
