@@ -817,13 +817,13 @@ or under rule 1 once it has waited the port's own ``STARVE_BOUND`` (0x20C).
 
 A port can use a slot when it has a request for that channel and the queue of
 the channel has an entry for it. On P3RT each queue keeps a reserve for the
-real-time port of ``PAGE.RT_RESERVE`` entries, or 16 if that is smaller, less
-the entries that port already holds in the queue, whether admitted within or
-over budget, and never less than zero. Sixteen entries hold every request of
-a 16-beat read, so a read of the port that finds none of its entries in the
-queue is admitted without waiting for an entry to leave. A general port has an entry only while more entries are free than the
-reserve, and the real-time port while one is free. Under rule 4 a port
-needs the over-budget margin of 12 entries (a quarter of the queue) free
+real-time port of the larger of ``PAGE.RT_RESERVE`` and 16 entries (a third
+of the queue), less the entries that port holds in the queue, whether
+admitted within or over budget, and never less than zero. A read leaves the
+queue when its data has returned (a read retried after a PHY error stays),
+and a write at its column command. A general port has an entry only while
+more entries are free than the reserve, and the real-time port while one is
+free. Under rule 4 a port needs the over-budget margin of 12 entries (a quarter of the queue) free
 beyond that, so idle slots go to ports over budget only while a port within
 budget that asks next still finds an entry. Rules 1 to 3 do not look at the
 margin. A request granted in the cycle before already counts as taking an
@@ -837,8 +837,8 @@ general port within budget has a request for the channel.
 The bucket is empty after reset and never falls below minus two tokens, so
 idle slots used while over budget build no lasting debt. A weight or a
 starvation bound of zero acts as one. A request is admitted within
-``STARVE_BOUND`` plus 3 of the cycles in which its channel had queue space
-and admission was open. A change of a QoS register takes effect one cycle
+``STARVE_BOUND`` plus 3 of the cycles in which the queue of its channel had
+an entry for the port and admission was open. A change of a QoS register takes effect one cycle
 after it reaches the controller clock.
 
 At SP0 and outside switch windows, a real-time read of up to 16 beats
@@ -1095,8 +1095,9 @@ applies per beat, and one burst may meet both settings.
      - PAGE
      - RW
      - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0),
-       taken as 16 on P3RT when smaller, unused on P4. Refused with
-       ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
+       taken as 16 on P3RT when smaller. On P4 it reserves nothing and
+       counts only in the watermark rule. Refused with ``PSLVERR`` outside
+       the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column
        command
