@@ -107,7 +107,8 @@ Units
        every register at its reset value apart from the real-time port's
        QOS_RATE, QOS_BURST and RT_LIMIT, and ARUSER over its whole range
      - qos, mapq and sched lines and branches
-     - ``top-p3rt-rt-latency-at-reset``, ``top-p3rt-rt-budget-at-reset``
+     - ``top-p3rt-rt-latency-at-reset``, ``top-p3rt-rt-budget-at-reset``,
+       ``top-p3rt-rt-latency-one-bank``
    * - Scheduler: bank state machines and the timing counters (tRCD, tRP,
        tRAS, tRRD, tFAW, tCCD_S/L, tWTR, tRTW)
      - sched lines and branches
@@ -420,9 +421,16 @@ reads in three for the first half of the window and two writes in three for
 the second. The latency budget of each read is computed from WATERMARK and
 the SP0 timing table as read back over APB (212 cycles for 16 beats at the
 reset values). ``top-p3rt-rt-budget-at-reset`` runs each length ten times,
-one read at a time. ``top-isolation-deadline`` counts the column commands on
-the rows of port 3 on both channels against 2,500 per window, and the
-saturating ports never address those rows.
+one read at a time. ``top-p3rt-rt-latency-one-bank`` keeps the same real-time
+reads and settings, while ports 0 and 1 issue single-beat reads and writes at
+random rows and columns of bank 0 of bank group 0 of channel 0, three writes
+in five on port 0 and three in ten on port 1, so the queue of channel 0
+fills with row misses to one bank. It counts the load in a sample only when
+both ports have eight requests accepted and unanswered, together at least a
+queue of them, and one of them an address that is not yet taken.
+``top-isolation-deadline`` counts the column commands on the rows of port 3
+on both channels against 2,500 per window, and the saturating ports never
+address those rows.
 
 The ``sr-wake`` tests run six rounds per seed, each at set point SP0, SP1
 or SP2 in turn, with ``pclk_i`` at 3 ns. The CMD write is taken at the first

@@ -605,9 +605,9 @@ class fy_test_rt extends fy_test_perf;
       return;
     end
     figure(name, $sformatf(
-           "%0d real-time reads: worst %0.1f cycles (%0d beats, ARUSER %0d), %0d above %0.0f cycles",
+           "%0d real-time reads: worst %0.1f cycles (%0d beats, ARUSER %0d), %0d above %0.0f cycles, least margin to the latency budget %0.1f cycles",
            counted, worst, reads[worst_index].beats(), reads[worst_index].user, over_limit,
-           LatencyLimit));
+           LatencyLimit, -worst_excess));
     figure(name, $sformatf(
            "worst excess over the latency budget %0.1f cycles (%0d beats, ARUSER %0d, budget %0d), %0d reads above their budget (DRAIN_CYCLES %0d, tRTW %0d, tWTR %0d, 16-beat budget %0d)",
            worst_excess, reads[excess_index].beats(), reads[excess_index].user, latency_budget(
@@ -674,16 +674,27 @@ endclass
 // QoS writes. The real-time reads start 300 cycles after them, one AR
 // presented at a time and paced to at most 96 + 0.49 (n - 1) beats in any
 // n cycles, and every read is measured against its latency budget too.
+// With one_bank set as well, the general ports issue single-beat bursts at
+// random rows and columns of bank 0 of bank group 0 of channel 0, three
+// writes in five on port 0 and three in ten on port 1 for the whole window,
+// so the queue of channel 0 fills with row misses to one bank.
 class fy_test_rt_latency extends fy_test_rt;
+  localparam logic [AXI_ADDR_W-1:0] OneBankClear = 32'h0000_C1C0;  // bank, bank group, channel
+
   string name = "rt-latency";
   longint warmup = 3000;
   longint window = 30000;
   int unsigned general_depth = 48;
+  bit one_bank = 0;
 
   // Samples in which both general ports had at least eight bursts offered
-  // or outstanding
+  // or outstanding. With one_bank set, both must have had eight accepted and
+  // not yet answered, together at least a queue of them, and one of them an
+  // address presented and not yet taken.
   int unsigned samples;
   int unsigned busy_samples;
+  int unsigned accepted_sum[2];
+  int unsigned held_samples[2];
   bit sampling;
 
   function new(fy_tb_env env);
@@ -692,11 +703,28 @@ class fy_test_rt_latency extends fy_test_rt;
     void'($value$plusargs("rt_window=%d", window));
   endfunction
 
+  function bit general_loaded();
+    int unsigned accepted[2];
+    bit held;
+    if (!one_bank) return env.master[0].pending() >= 8 && env.master[1].pending() >= 8;
+    held = 0;
+    for (int port = 0; port < 2; port++) begin
+      accepted[port] = env.master[port].in_flight.size();
+      accepted_sum[port] += accepted[port];
+      if (env.master[port].ar_current != null || env.master[port].aw_current != null) begin
+        held_samples[port]++;
+        held = 1;
+      end
+    end
+    return accepted[0] >= 8 && accepted[1] >= 8 && accepted[0] + accepted[1] >= env.queue_depth
+        && held;
+  endfunction
+
   task sample_load();
     fork
       while (sampling) begin
         samples++;
-        if (env.master[0].pending() >= 8 && env.master[1].pending() >= 8) busy_samples++;
+        if (general_loaded()) busy_samples++;
         #200ns;
       end
     join_none
@@ -709,6 +737,8 @@ class fy_test_rt_latency extends fy_test_rt;
     longint to_cycle;
     int unsigned refreshes[NUM_CHANNELS];
     int unsigned sre_before;
+    int unsigned acts;
+    int unsigned columns;
     fy_axi_txn measured[$];
     real share_sum;
     int share_windows;
@@ -718,7 +748,13 @@ class fy_test_rt_latency extends fy_test_rt;
     saturate_ports();
     if (reset_settings) begin
       read_latency_budget();
-      for (int port = 0; port < 2; port++) pair_stream(port, 67, PairReads, PairWrites);
+      for (int port = 0; port < 2; port++) begin
+        if (one_bank) begin
+          pair_stream(port, port == 0 ? 40 : 70, PairReads, PairWrites, '0, 0, 1, OneBankClear);
+        end else begin
+          pair_stream(port, 67, PairReads, PairWrites);
+        end
+      end
       wait_cycles(warmup);
       program_rt_budget(bucket_full_at);
       pacer = new(PacerBurst, PacerRate);
@@ -735,12 +771,16 @@ class fy_test_rt_latency extends fy_test_rt;
     from_time = $time;
     foreach (refreshes[ch]) refreshes[ch] = env.device[ch].n_ref;
     sre_before = env.device[0].n_sre + env.device[1].n_sre;
+    acts = env.device[0].n_act;
+    columns = env.device[0].n_rd + env.device[0].n_wr;
     samples = 0;
     busy_samples = 0;
+    accepted_sum = '{0, 0};
+    held_samples = '{0, 0};
     sampling = 1;
     sample_load();
     wait_cycles(window / 2);
-    for (int port = 0; port < 2; port++) begin
+    for (int port = 0; port < 2 && !one_bank; port++) begin
       read_pct[port] = 33;
       pair_read_pct[port] = 33;
     end
@@ -749,6 +789,8 @@ class fy_test_rt_latency extends fy_test_rt;
     to_cycle = mon.cycle();
     last = rt_reads.size();
     foreach (refreshes[ch]) refreshes[ch] = env.device[ch].n_ref - refreshes[ch];
+    acts = env.device[0].n_act - acts;
+    columns = env.device[0].n_rd + env.device[0].n_wr - columns;
     end_streams();
 
     for (int k = first; k < last; k++) measured.push_back(rt_reads[k]);
@@ -770,6 +812,14 @@ class fy_test_rt_latency extends fy_test_rt;
            to_cycle), busy_samples, samples, refreshes[0], refreshes[1],
            share_windows > 0 ? share_sum / share_windows : 0.0, share_windows,
            env.model.share_window));
+    if (one_bank) begin
+      figure(name, $sformatf(
+             "channel 0: %0d ACTs for %0d column commands in the window", acts, columns));
+      figure(name, $sformatf(
+             "general ports: mean accepted %0.1f and %0.1f, address held in %0d and %0d of %0d samples",
+             real'(accepted_sum[0]) / samples, real'(accepted_sum[1]) / samples, held_samples[0],
+             held_samples[1], samples));
+    end
     if (measured.size() < 100) begin
       fy_tb_log::error(name, $sformatf(
                        "only %0d real-time reads measured", measured.size()));
@@ -2324,10 +2374,11 @@ function automatic fy_test fy_make_p3rt_test(string name, fy_tb_env env);
   fy_test_clkstop_reset clkstop_reset;
   fy_test_pd_race pd_race;
   case (name)
-    "rt-latency", "rt-latency-at-reset": begin
+    "rt-latency", "rt-latency-at-reset", "rt-latency-one-bank": begin
       rt_latency = new(env);
       rt_latency.name = name;
-      if (name == "rt-latency-at-reset") rt_latency.use_reset_settings();
+      if (name != "rt-latency") rt_latency.use_reset_settings();
+      rt_latency.one_bank = (name == "rt-latency-one-bank");
       return rt_latency;
     end
     "rt-budget", "rt-budget-at-reset": begin

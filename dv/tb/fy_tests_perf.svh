@@ -394,13 +394,15 @@ class fy_test_perf extends fy_test;
     join_none
   endtask
 
-  // Aligned 2-beat INCR bursts with full strobes anywhere in the 4 GB space
-  // outside [skip_base, skip_base + skip_bytes), with at most reads and
-  // writes outstanding on the port. Two bursts are kept waiting for their
-  // address handshake, so the mix follows pair_read_pct even while one kind
-  // is held at its limit.
+  // Aligned INCR bursts of beats (2 by default) with full strobes anywhere
+  // in the 4 GB space outside [skip_base, skip_base + skip_bytes) and with
+  // the address bits of clear_bits cleared, with at most reads and writes
+  // outstanding on the port. Two bursts are kept waiting for their address
+  // handshake, so the mix follows pair_read_pct even while one kind is held
+  // at its limit.
   task pair_stream(int port, int unsigned reads_pct, int unsigned reads, int unsigned writes,
-                   logic [AXI_ADDR_W-1:0] skip_base = '0, int unsigned skip_bytes = 0);
+                   logic [AXI_ADDR_W-1:0] skip_base = '0, int unsigned skip_bytes = 0,
+                   int beats = 2, logic [AXI_ADDR_W-1:0] clear_bits = '0);
     pair_read_pct[port] = reads_pct;
     env.master[port].max_reads = reads;
     env.master[port].max_writes = writes;
@@ -414,8 +416,9 @@ class fy_test_perf extends fy_test;
             txn = new();
             txn.write = ($urandom % 100 >= pair_read_pct[port]);
             txn.id = AXI_ID_W'($urandom % 16);
-            txn.len = 1;
-            do txn.addr = 32'($urandom) & ~32'h3F; while (txn.addr - skip_base < skip_bytes);
+            txn.len = AXI_LEN_W'(beats - 1);
+            do txn.addr = 32'($urandom) & ~(32'(32 * beats) - 1) & ~clear_bits;
+            while (txn.addr - skip_base < skip_bytes);
             if (txn.write) txn.fill_payload(0);
             env.master[port].submit(txn);
           end
