@@ -73,10 +73,6 @@ module fy_lpddrc
 
   `include "fy_assert.svh"
 
-  // A third of the queue, 16 entries at full size, holds every request of a
-  // 16-beat real-time read, so such a read never waits for an entry to leave.
-  localparam int unsigned RtReserveMin = (RT_PORT < NUM_PORTS) ? DEPTH / 3 : 0;
-
   // RESETS
   logic crst_n;
   logic prst_n;
@@ -303,9 +299,8 @@ module fy_lpddrc
     assign ref_due[c] = ref_pending;
 
     fy_mapq #(
-        .DEPTH         (DEPTH),
-        .RT_PORT       (RT_PORT),
-        .RT_RESERVE_MIN(RtReserveMin)
+        .DEPTH  (DEPTH),
+        .RT_PORT(RT_PORT)
     ) u_mapq (
         .clk_i          (cclk_i),
         .rst_ni         (crst_n),
@@ -545,9 +540,8 @@ module fy_lpddrc
 
   // REGISTERS
   fy_regs #(
-      .NUM_PORTS     (NUM_PORTS),
-      .APB_ADDR_W    (APB_ADDR_W),
-      .RT_RESERVE_MIN(RtReserveMin)
+      .NUM_PORTS (NUM_PORTS),
+      .APB_ADDR_W(APB_ADDR_W)
   ) u_regs (
       .pclk_i        (pclk_i),
       .prst_ni       (prst_n),

@@ -4,8 +4,7 @@ module fy_mapq
 #(
     parameter int unsigned DEPTH = QUEUE_DEPTH,
     parameter int unsigned RT_PORT = MAX_PORTS,  // MAX_PORTS means no real-time port
-    parameter int unsigned OVER_MARGIN = DEPTH / 4,  // entries kept free of over-budget admissions
-    parameter int unsigned RT_RESERVE_MIN = 0  // reserve kept whatever PAGE.RT_RESERVE
+    parameter int unsigned OVER_MARGIN = DEPTH / 4  // entries kept free of over-budget admissions
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -129,10 +128,9 @@ module fy_mapq
   logic [   DEPTH-1:0] alloc;
 
   fy_mapq_alloc #(
-      .DEPTH         (DEPTH),
-      .RT_PORT       (RT_PORT),
-      .OVER_MARGIN   (OVER_MARGIN),
-      .RT_RESERVE_MIN(RT_RESERVE_MIN)
+      .DEPTH      (DEPTH),
+      .RT_PORT    (RT_PORT),
+      .OVER_MARGIN(OVER_MARGIN)
   ) u_alloc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

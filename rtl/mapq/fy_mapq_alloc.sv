@@ -5,7 +5,6 @@ module fy_mapq_alloc
     parameter int unsigned DEPTH = QUEUE_DEPTH,
     parameter int unsigned RT_PORT = MAX_PORTS,
     parameter int unsigned OVER_MARGIN = DEPTH / 4,  // entries kept free of over-budget admissions
-    parameter int unsigned RT_RESERVE_MIN = 0,  // reserve kept whatever PAGE.RT_RESERVE
     localparam int unsigned IdxWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                   clk_i,
@@ -88,8 +87,7 @@ module fy_mapq_alloc
   if (HasRtPort) begin : g_reserve
     logic [CountWidth-1:0] reserve;
 
-    assign reserve = (rt_reserve_i > QUEUE_IDX_W'(RT_RESERVE_MIN)) ? CountWidth'(rt_reserve_i)
-        : CountWidth'(RT_RESERVE_MIN);
+    assign reserve = CountWidth'(rt_reserve_i);
     assign reserve_left = (reserve > rt_count_q) ? reserve - rt_count_q : '0;
   end else begin : g_no_reserve
     assign reserve_left = '0;

@@ -3,9 +3,8 @@ module fy_regs
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W = 12,
-    parameter int unsigned RT_RESERVE_MIN = 0  // queue reserve kept whatever PAGE.RT_RESERVE
+    parameter int unsigned NUM_PORTS  = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W = 12
 ) (
     // APB
     input  logic                          pclk_i,
@@ -72,9 +71,8 @@ module fy_regs
   port_stats_t  [NUM_PORTS-1:0] counters;
 
   fy_regs_file #(
-      .NUM_PORTS     (NUM_PORTS),
-      .APB_ADDR_W    (APB_ADDR_W),
-      .RT_RESERVE_MIN(RT_RESERVE_MIN)
+      .NUM_PORTS (NUM_PORTS),
+      .APB_ADDR_W(APB_ADDR_W)
   ) u_file (
       .pclk_i          (pclk_i),
       .rst_ni          (prst_ni),

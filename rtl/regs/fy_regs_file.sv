@@ -3,9 +3,8 @@ module fy_regs_file
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W = 12,
-    parameter int unsigned RT_RESERVE_MIN = 0  // queue reserve kept whatever PAGE.RT_RESERVE
+    parameter int unsigned NUM_PORTS  = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W = 12
 ) (
     input  logic                          pclk_i,
     input  logic                          rst_ni,
@@ -199,17 +198,14 @@ module fy_regs_file
 
   // WATERMARK RULES
   // Checked on the values the write leaves, so a PAGE write whose RT_RESERVE
-  // no longer leaves room for WR_HIGH is refused too. The queue keeps at
-  // least RT_RESERVE_MIN entries, so a smaller RT_RESERVE counts as that.
+  // no longer leaves room for WR_HIGH is refused too.
   localparam int unsigned LevelW = QUEUE_IDX_W + 1;
-  localparam logic [LevelW-1:0] ReserveMin = LevelW'(RT_RESERVE_MIN);
 
   logic [QUEUE_IDX_W-1:0] wr_high_new;
   logic [QUEUE_IDX_W-1:0] wr_low_new;
   logic [QUEUE_IDX_W-1:0] drain_min_new;
   logic [            7:0] drain_cycles_new;
   logic [QUEUE_IDX_W-1:0] rt_reserve_new;
-  logic [     LevelW-1:0] reserve_new;
   logic                   watermark_word;
   logic                   watermark_refused;
 
@@ -230,12 +226,10 @@ module fy_regs_file
     end
   end
 
-  assign reserve_new = (LevelW'(rt_reserve_new) > ReserveMin) ? LevelW'(rt_reserve_new) : ReserveMin;
-
   assign watermark_word = hit_ctrl && ((word == WORD_ADDR_W'(W_WATERMARK))
       || (word == WORD_ADDR_W'(W_PAGE)));
   assign watermark_refused = watermark_word && ((wr_low_new >= wr_high_new)
-      || ((LevelW'(wr_high_new) + reserve_new) > LevelW'(QUEUE_DEPTH))
+      || ((LevelW'(wr_high_new) + LevelW'(rt_reserve_new)) > LevelW'(QUEUE_DEPTH))
       || (drain_min_new == '0)
       || ((LevelW'(drain_min_new) + LevelW'(wr_low_new)) > LevelW'(wr_high_new))
       || (drain_cycles_new == '0));
@@ -570,12 +564,8 @@ module fy_regs_file
     cfg_q.idle_close
   };
 
-  logic [LevelW-1:0] reserve_now;
-
-  assign reserve_now = (LevelW'(cfg_q.rt_reserve) > ReserveMin) ? LevelW'(cfg_q.rt_reserve) : ReserveMin;
-
   assign watermark_legal = (cfg_q.wr_low < cfg_q.wr_high) && (cfg_q.drain_min != '0)
-      && ((LevelW'(cfg_q.wr_high) + reserve_now) <= LevelW'(QUEUE_DEPTH))
+      && ((LevelW'(cfg_q.wr_high) + LevelW'(cfg_q.rt_reserve)) <= LevelW'(QUEUE_DEPTH))
       && ((LevelW'(cfg_q.drain_min) + LevelW'(cfg_q.wr_low)) <= LevelW'(cfg_q.wr_high))
       && (cfg_q.drain_cycles != '0);
 
