@@ -97,7 +97,7 @@ elab-ram-macros:
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
-KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse
+KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse top-p3rt-rt-latency-one-bank
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4

@@ -388,3 +388,71 @@ reads. One reviewer checked the change.
        (``sr_bound``, and ``sr_past_bound`` stopped by
        ``a_self_refresh_within_bound``), ``make top-reg-map``,
        ``make top-switch-refused``
+
+Real-time reserve floor
+-----------------------
+
+A real-time read within budget waits for a freed entry once per request when
+the general ports fill the queue, because at the reset value of
+``PAGE.RT_RESERVE`` no entry is kept for it. We proposed that each P3RT
+queue keep at least 16 entries for the real-time port, with the watermark
+rule counting that floor. One reviewer checked the proposal from the
+requirements and the specification alone, by hand, and the P3RT tests ran
+on it. We withdrew it, so the first case stays open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - P3RT at reset values but the real-time port's QOS_RATE 0x0080,
+       QOS_BURST 128 and RT_LIMIT 32. Two general ports fill channel 0 with
+       row misses to one bank, so an entry leaves about once per row cycle.
+       Each request of a real-time read waits for an entry of its own, and
+       the waits of one read add up past its budget and past 300 cycles.
+     - high
+     - None yet (known issue). The floor met the budget here but failed E2
+       to E4.
+     - ``make top-p3rt-rt-latency-one-bank``
+   * - E2
+     - With the floor, the general ports hold 32 entries, which is the
+       reset WR_HIGH. A drain starts only when every general entry is a
+       write, so a queued general reader holds the writers back. A general
+       port got 0.42 of its rate beside a saturating real-time port.
+     - high
+     - The drain rule must change with any reserve of this size.
+     - ``make top-p3rt-share``, ``make top-p3rt-rt-over-budget``,
+       ``make top-p3rt-rt-drain-share``
+   * - E3
+     - With the floor, a drain of row-miss writes to one bank runs when the
+       real-time port accepts 32 beats for one channel. Requests beyond the
+       reserve wait for entries and are not queued when the drain ends, so
+       they are not among the reads urgent at the turn. The next drain
+       starts ahead of them, and their reads see two drains where the budget
+       counts one.
+     - high
+     - The next drain must also wait for the real-time requests within
+       budget that were waiting for an entry at the turn.
+     - ``make top-p3rt-rt-two-drains``
+   * - E4
+     - With the floor, port 0 writes 31 blocks and reads back the first
+       while the real-time port keeps urgent reads in the queue. The read
+       waits on its write, no drain starts below WR_HIGH, and no general
+       request finds an entry. With QUEUE_WAIT 0 this lasts as long as the
+       urgent reads do.
+     - high
+     - A drain must also start when a general port within budget finds no
+       entry and a write is free to issue.
+     - ``make top-p3rt-gen-stall-reserve``
+   * - E5
+     - The specification did not say when an entry leaves the queue, or
+       whether reserved entries count as queue space in the starvation
+       bound.
+     - low
+     - Both are stated in Quality of service.
+     - Text only

@@ -816,14 +816,14 @@ port over budget. A real-time request over budget is admitted under rule 4,
 or under rule 1 once it has waited the port's own ``STARVE_BOUND`` (0x20C).
 
 A port can use a slot when it has a request for that channel and the queue of
-the channel has an entry for it. On P3RT each queue keeps a reserve for the
-real-time port of the larger of ``PAGE.RT_RESERVE`` and 16 entries (a third
-of the queue), less the entries that port holds in the queue, whether
-admitted within or over budget, and never less than zero. A read leaves the
-queue when its data has returned (a read retried after a PHY error stays),
-and a write at its column command. A general port has an entry only while
-more entries are free than the reserve, and the real-time port while one is
-free. Under rule 4 a port needs the over-budget margin of 12 entries (a quarter of the queue) free
+the channel has an entry for it. Each queue keeps a reserve for the real-time
+port of ``PAGE.RT_RESERVE`` entries less the entries that port holds in the
+queue, whether admitted within or over budget, and never less than zero. A
+read leaves the queue when its data has come back without a PHY error or
+from its retry, and a write at its column command. A general port has an
+entry only while more entries are free than the reserve, and the real-time
+port while one is free. Under rule 4 a port needs the over-budget margin of
+12 entries (a quarter of the queue) free
 beyond that, so idle slots go to ports over budget only while a port within
 budget that asks next still finds an entry. Rules 1 to 3 do not look at the
 margin. A request granted in the cycle before already counts as taking an
@@ -838,8 +838,8 @@ The bucket is empty after reset and never falls below minus two tokens, so
 idle slots used while over budget build no lasting debt. A weight or a
 starvation bound of zero acts as one. A request is admitted within
 ``STARVE_BOUND`` plus 3 of the cycles in which the queue of its channel had
-an entry for the port and admission was open. A change of a QoS register takes effect one cycle
-after it reaches the controller clock.
+an entry for the port and admission was open. A change of a QoS register
+takes effect one cycle after it reaches the controller clock.
 
 At SP0 and outside switch windows, a real-time read of up to 16 beats
 completes within 300 cycles, from its AR handshake to its last R beat, while
@@ -1010,10 +1010,9 @@ every register as it was:
   tRAS, tRTP, tWR and tXP and a wait of 0 is taken as 1 (the self-refresh
   entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
-  <= 48 - R, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0 no
-  longer holds, with the fields taken after the byte strobes are applied (the
-  watermark rule). R is the reserve of the real-time port, that is
-  RT_RESERVE on P4 and the larger of RT_RESERVE and 16 on P3RT.
+  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0
+  no longer holds, with the fields taken after the byte strobes are applied
+  (the watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -1094,10 +1093,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0),
-       taken as 16 on P3RT when smaller. On P4 it reserves nothing and
-       counts only in the watermark rule. Refused with ``PSLVERR`` outside
-       the watermark rule. With IDLE_CLOSE
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
+       On P4 it reserves nothing and counts only in the watermark rule.
+       Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column
        command

@@ -256,12 +256,22 @@ yet built, with its reason.
   300-cycle limit holds at every ARUSER value, and a read over budget enters
   the queue with no deadline. ARUSER is taken and kept with each request,
   but it orders nothing.
-- A real-time read within budget that finds no free entry (or, with
-  `PAGE.RT_RESERVE` set, finds its reserve used up) waits for the next entry
-  to leave, which it then takes ahead of the general ports. The latency
-  budget of the specification has no term for that wait. The tests at the
-  reset settings include it (worst 155.9 cycles, at least 51.1 inside the
-  budget), but it is bounded only by how fast entries leave.
+- `make top-p3rt-rt-latency-one-bank` fails (listed in KNOWN_FAILS). It
+  runs the real-time reads of `make top-p3rt-rt-latency-at-reset` at the
+  same settings while ports 0 and 1 fill channel 0 with single-beat reads
+  and writes at random rows of one bank, so an entry leaves the queue about
+  once per row cycle. A real-time read within budget that finds no free
+  entry waits for the next one to leave, and the latency budget of the
+  specification has no term for that wait. On seeds 1 to 4, 17 to 34 reads
+  per seed exceed their budget and three exceed 300 cycles (worst 409.7). A
+  reserve of 16 entries meets the budget in this test, but it leaves the
+  general ports 32 entries, which is the reset WR_HIGH. A write drain then
+  starts only when every general entry is a write, and the general ports
+  fall far below their share (0.42 of the rate in `make top-p3rt-share`).
+  Such a reserve also lets requests beyond it meet two write drains, and a
+  general read that waits on a write can keep the general ports out of the
+  channel while urgent reads last. The reserve needs a change of the drain
+  rule with it, and neither is in this release.
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
