@@ -204,16 +204,18 @@ with the 256-bit datapath and every clock kept.
 | fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
 | fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | +856.0 / +1,572.7 | +57.0 / +25.8 | 0 | 106 min | pass | `make pnr-fy_port` |
-| fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | not run | | | | not run | `make pnr-fy_port_rt` |
+| fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | +561.6 / +940.1 | +35.1 / +0.9 | 0 | 62 min | pass | `make pnr-fy_port_rt` |
 
-fy_fsw, fy_qos and fy_port were laid out with the crossing bound, and every
-other row under the SDC before it. Of the units laid out, only fy_port has a
-second clock: its 1,196 crossing paths all have the bound, with at least
-2,067.0 ps (WC) and 2,627.4 ps (BC) to spare, the 8 clear pins of its reset
-synchronizers are cut by name, and no clear pin is reached across clocks.
-fy_regs and the real-time port, which hold the other crossings, have no
-layout yet. fy_refresh, fy_rdret, fy_fsw, fy_qos and fy_port are on this
-release's RTL. fy_mapq
+fy_fsw, fy_qos and both fy_port rows were laid out with the crossing bound,
+and every other row under the SDC before it. Of the units laid out, only the
+two fy_port rows have a second clock. Every crossing path has the bound, with
+at least 2,067.0 ps (WC) and 2,627.4 ps (BC) to spare over 1,196 paths in
+fy_port and 1,792.3 ps and 2,491.1 ps over 691 paths in the real-time port.
+In each, the 8 clear pins of the reset synchronizers are cut by name and no
+clear pin is reached across clocks. The real-time port holds hold at the fast
+corner with 0.9 ps to spare. fy_regs, which holds the other crossings, has
+no layout yet. fy_refresh, fy_rdret, fy_fsw, fy_qos and both fy_port rows are
+on this release's RTL. fy_mapq
 has since changed in admission and urgency, and fy_mapq and fy_sched in the
 split of urgency into forcing and deadline classes. fy_qos ran beside other
 layouts and syntheses, so its run time is long for its size.
@@ -280,15 +282,14 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_qos and fy_port pass on
-  this release's RTL, fy_fsw, fy_qos and fy_port with the crossing bound.
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_port and the
+  real-time port pass on this release's RTL, all but fy_refresh and fy_rdret
+  with the crossing bound.
   fy_mapq and fy_sched passed on earlier RTL and have not been laid out
   again since their changes in this release (after synthesis fy_mapq at 48
   entries has +707.0 ps at 51,924 cells, and fy_sched at 48 entries +204.2
-  ps at 67,802 cells, `make synth-unit`). fy_regs and the real-time port
-  have no layout yet, so their crossings have not been signed off after
-  layout. fy_regs reached its global route in about 50 minutes beside other
-  layouts and was stopped there. The detailed route of fy_qos alone peaked
+  ps at 67,802 cells, `make synth-unit`). fy_regs has no layout yet, so
+  its crossings have not been signed off after layout. The detailed route of fy_qos alone peaked
   at 12.6 GB, so two detailed routes of this size do not fit in the 23 GB of
   the machine together. The reference is one register clock pin, so the
   skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
