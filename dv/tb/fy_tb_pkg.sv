@@ -29,4 +29,5 @@ package fy_tb_pkg;
   `include "fy_tests_isolation.svh"
   `include "fy_tests_spec2.svh"
   `include "fy_tests_sr_wake.svh"
+  `include "fy_tests_reserve.svh"
 endpackage

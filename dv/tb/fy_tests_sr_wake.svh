@@ -415,7 +415,7 @@ function automatic fy_test fy_make_sr_wake_test(string name, fy_tb_env env);
     "sr-wake-exit": test = new(env, fy_test_sr_wake::WakeExit, name);
     "sr-wake-switch": test = new(env, fy_test_sr_wake::WakeSwitch, name);
     "sr-wake-reset": test = new(env, fy_test_sr_wake::WakeReset, name);
-    default: return null;
+    default: return fy_make_reserve_test(name, env);
   endcase
   return test;
 endfunction

@@ -262,6 +262,19 @@ yet built, with its reason.
   budget of the specification has no term for that wait. The tests at the
   reset settings include it (worst 155.9 cycles, at least 51.1 inside the
   budget), but it is bounded only by how fast entries leave.
+- `make top-p3rt-rt-two-drains` fails on seed 2 (listed in KNOWN_FAILS).
+  Port 0 keeps the 32 general entries of channel 0 full of single-beat
+  writes, each a row miss of one bank, so the channel drains. During a drain
+  the real-time port (QOS_RATE 0x0080, QOS_BURST 128, RT_LIMIT 32, bucket
+  full) accepts four 8-beat reads in consecutive cycles. Sixteen requests
+  fit the reserve, and the other sixteen enter only as real-time entries
+  leave. They wait for the reads that were urgent when the drain was cut and
+  then for the next drain, but the latency budget counts one drain (204
+  cycles for 8 beats at the reset values). Over 16 rounds per seed, 27 of 64
+  reads of seed 1 and 30 of 64 of seed 2 met two write phases. One read of
+  seed 2 took 222.9 cycles, with phases of 66 and 87 cycles. Seed 1 stays
+  inside the budget (worst 198.9 cycles), and every read of both seeds is
+  within 300 cycles.
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
