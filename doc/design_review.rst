@@ -438,7 +438,8 @@ on it. We withdrew it, so the first case stays open.
      - high
      - The next drain must also wait for the real-time requests within
        budget that were waiting for an entry at the turn.
-     - ``make top-p3rt-rt-two-drains``
+     - ``make top-p3rt-rt-two-drains``, which without the floor fails
+       through E1
    * - E4
      - With the floor, port 0 writes 31 blocks and reads back the first
        while the real-time port keeps urgent reads in the queue. The read
@@ -446,9 +447,12 @@ on it. We withdrew it, so the first case stays open.
        request finds an entry. With QUEUE_WAIT 0 this lasts as long as the
        urgent reads do.
      - high
-     - A drain must also start when a general port within budget finds no
-       entry and a write is free to issue.
-     - ``make top-p3rt-gen-stall-reserve``
+     - Not reproduced: the probe test saw the blocking write issued soon
+       after the read. A drain that also starts when a general port within
+       budget finds no entry and a write is free to issue would close the
+       case by rule.
+     - ``make top-p3rt-gen-stall-reserve``, which passes with the floor
+       and without it
    * - E5
      - The specification did not say when an entry leaves the queue, or
        whether reserved entries count as queue space in the starvation

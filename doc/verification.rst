@@ -62,7 +62,10 @@ Units
      - ``unit-qos`` (``weights``, ``share_ch0``, ``share_both``), ``top-isolation``
    * - QoS: starvation counter forces progress within its bound
      - qos lines and branches
-     - ``unit-qos`` (``starve``, ``starve_tight``), ``top-lone-read``
+     - ``unit-qos`` (``starve``, ``starve_tight``), ``top-lone-read``,
+       ``top-p3rt-gen-stall-reserve`` (general ports behind a read that
+       waits on a queued write while real-time reads stay urgent, every
+       general request within 20,000 cycles)
    * - QoS: only a request admitted within budget keeps its deadline, and a
        write admitted over budget still inherits urgency
      - qos and mapq lines and branches
@@ -108,7 +111,7 @@ Units
        QOS_RATE, QOS_BURST and RT_LIMIT, and ARUSER over its whole range
      - qos, mapq and sched lines and branches
      - ``top-p3rt-rt-latency-at-reset``, ``top-p3rt-rt-budget-at-reset``,
-       ``top-p3rt-rt-latency-one-bank``
+       ``top-p3rt-rt-latency-one-bank``, ``top-p3rt-rt-two-drains``
    * - Scheduler: bank state machines and the timing counters (tRCD, tRP,
        tRAS, tRRD, tFAW, tCCD_S/L, tWTR, tRTW)
      - sched lines and branches

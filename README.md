@@ -274,6 +274,16 @@ yet built, with its reason.
   general read that waits on a write can keep the general ports out of the
   channel while urgent reads last. The reserve needs a change of the drain
   rule with it, and neither is in this release.
+- `make top-p3rt-rt-two-drains` fails (listed in KNOWN_FAILS), from the
+  same cause as the line above. Port 0 keeps channel 0 full of single-beat
+  writes, each a row miss of one bank, so the channel drains. During a drain
+  the real-time port (QOS_RATE 0x0080, QOS_BURST 128, RT_LIMIT 32, bucket
+  full) accepts four 8-beat reads for channel 0 in consecutive cycles. Its
+  requests wait for entries to leave and then meet further drains, while
+  the latency budget counts one (204 cycles for 8 beats at the reset
+  values). Over 16 rounds on each of seeds 1 and 2, 51 of 64 reads exceed
+  the budget and 33 and 34 exceed 300 cycles (worst 431.7). Every read met
+  two or more write phases.
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
