@@ -201,21 +201,22 @@ with the 256-bit datapath and every clock kept.
 | fy_qos | 11,974 | `NUM_PORTS=4` | +560.4 / +935.8 | +46.8 / +32.2 | 0 | 131 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,495 | full | +694.3 / +1,496.0 | +45.1 / +28.2 | 0 | 28 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
-| fy_regs | 31,205 | `NUM_PORTS=2` | not run | | | | not run | `make pnr-fy_regs` |
+| fy_regs | 33,228 | `NUM_PORTS=2` | +847.3 / +1,063.1 | +58.4 / +24.4 | 0 | 52 min | pass | `make pnr-fy_regs` |
 | fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | +856.0 / +1,572.7 | +57.0 / +25.8 | 0 | 106 min | pass | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | +561.6 / +940.1 | +35.1 / +0.9 | 0 | 62 min | pass | `make pnr-fy_port_rt` |
 
-fy_fsw, fy_qos and both fy_port rows were laid out with the crossing bound,
-and every other row under the SDC before it. Of the units laid out, only the
-two fy_port rows have a second clock. Every crossing path has the bound, with
-at least 2,067.0 ps (WC) and 2,627.4 ps (BC) to spare over 1,196 paths in
-fy_port and 1,792.3 ps and 2,491.1 ps over 691 paths in the real-time port.
-In each, the 8 clear pins of the reset synchronizers are cut by name and no
-clear pin is reached across clocks. The real-time port holds hold at the fast
-corner with 0.9 ps to spare. fy_regs, which holds the other crossings, has
-no layout yet. fy_refresh, fy_rdret, fy_fsw, fy_qos and both fy_port rows are
-on this release's RTL. fy_mapq
+fy_fsw, fy_qos, fy_regs and both fy_port rows were laid out with the
+crossing bound, and every other row under the SDC before it. Of the units
+laid out, fy_regs and the two fy_port rows have more than one clock. Every
+crossing path has the bound, with at least 2,067.0 ps (WC) and 2,627.4 ps
+(BC) to spare over 1,196 paths in fy_port, 1,792.3 ps and 2,491.1 ps over
+691 paths in the real-time port, and 2,936.0 ps and 3,039.2 ps over 2,027
+paths in fy_regs. The clear pins of the reset synchronizers (8 in each
+fy_port row, 24 in fy_regs) are cut by name, and no clear pin is reached
+across clocks. The real-time port meets hold at the fast corner with 0.9 ps
+to spare. fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_regs and both fy_port rows
+are on this release's RTL. fy_mapq
 has since changed in admission and urgency, and fy_mapq and fy_sched in the
 split of urgency into forcing and deadline classes. fy_qos ran beside other
 layouts and syntheses, so its run time is long for its size.
@@ -292,14 +293,13 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_port and the
-  real-time port pass on this release's RTL, all but fy_refresh and fy_rdret
-  with the crossing bound.
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_regs, fy_port and
+  the real-time port pass on this release's RTL, all but fy_refresh and
+  fy_rdret with the crossing bound.
   fy_mapq and fy_sched passed on earlier RTL and have not been laid out
   again since their changes in this release (after synthesis fy_mapq at 48
   entries has +707.0 ps at 51,924 cells, and fy_sched at 48 entries +204.2
-  ps at 67,802 cells, `make synth-unit`). fy_regs has no layout yet, so
-  its crossings have not been signed off after layout. The detailed route of fy_qos alone peaked
+  ps at 67,802 cells, `make synth-unit`). The detailed route of fy_qos alone peaked
   at 12.6 GB, so two detailed routes of this size do not fit in the 23 GB of
   the machine together. The reference is one register clock pin, so the
   skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
