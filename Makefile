@@ -98,7 +98,7 @@ elab-ram-macros:
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
 KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse top-p3rt-rt-latency-one-bank
-# Real-time reads beyond the reserve wait for a second drain, over the latency budget
+# Real-time reads wait for queue entries through more than one drain, over their latency budget
 KNOWN_FAILS += top-p3rt-rt-two-drains
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
