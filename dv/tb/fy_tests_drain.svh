@@ -160,7 +160,6 @@ class fy_test_drain_frame extends fy_test_share_frame;
   fy_drain_trace trace;
   fy_axi_txn writes[$];  // writes of the measured streams
   time bucket_full_at;
-  real period_ps;
 
   // GENERAL PORT LOAD
   int unsigned general_samples;
@@ -169,11 +168,6 @@ class fy_test_drain_frame extends fy_test_share_frame;
 
   function new(fy_tb_env env);
     super.new(env);
-    period_ps = CclkPeriodNs[0] * 1000.0;
-  endfunction
-
-  function real cycles_of(time t);
-    return real'(t) / period_ps;
   endfunction
 
   task setup_drain(string name);

@@ -289,8 +289,13 @@ class fy_test_rt extends fy_test_perf;
     foreach (txns[k]) env.master[txns[k].port].wait_done(txns[k]);
   endtask
 
+  // Controller cycles at SP0
+  function real cycles_of(time t);
+    return real'(t) / (CclkPeriodNs[0] * 1000.0);
+  endfunction
+
   function real latency_cycles(fy_axi_txn txn);
-    return real'(txn.t_done - txn.t_addr) / (CclkPeriodNs[0] * 1000.0);
+    return cycles_of(txn.t_done - txn.t_addr);
   endfunction
 
   function fy_axi_txn rt_read(logic [AXI_ADDR_W-1:0] page, int beats, logic [AXI_ID_W-1:0] id);
@@ -320,7 +325,7 @@ class fy_test_rt extends fy_test_perf;
   endfunction
 
   function real now_cycles();
-    return real'($time) / (CclkPeriodNs[0] * 1000.0);
+    return cycles_of($time);
   endfunction
 
   // STREAMS

@@ -8,17 +8,11 @@ class fy_test_reserve extends fy_test_rt;
 
   fy_share_watch rows;
   fy_drain_trace trace;
-  real period_ps;
   realtime rt_aclk_period;
 
   function new(fy_tb_env env);
     super.new(env);
     use_reset_settings();
-    period_ps = CclkPeriodNs[0] * 1000.0;
-  endfunction
-
-  function real cycles_of(time t);
-    return real'(t) / period_ps;
   endfunction
 
   task setup_reserve(string name);
