@@ -82,6 +82,7 @@
 #define FY_PAGE_IDLE_CLOSE_MASK (0xFFu << FY_PAGE_IDLE_CLOSE_SHIFT)
 #define FY_PAGE_RT_RESERVE_SHIFT 8u
 #define FY_PAGE_RT_RESERVE_MASK (0x3Fu << FY_PAGE_RT_RESERVE_SHIFT)
+#define FY_P3RT_RT_RESERVE_MIN 16u /* least RT_RESERVE on P3RT, and its reset value */
 #define FY_REFCFG_SETTLE_MASK 0x1Fu /* two's complement, -8 to +6 */
 
 /* ERRCFG, idle counts, ERR_COUNT, RT_LIMIT */

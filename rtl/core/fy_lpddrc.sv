@@ -73,6 +73,10 @@ module fy_lpddrc
 
   `include "fy_assert.svh"
 
+  // A third of the queue, 16 entries at full size, holds every request of a
+  // 16-beat real-time read on one channel, so PAGE.RT_RESERVE never goes below it.
+  localparam int unsigned RtReserveMin = (RT_PORT < NUM_PORTS) ? DEPTH / 3 : 0;
+
   // RESETS
   logic crst_n;
   logic prst_n;
@@ -540,8 +544,9 @@ module fy_lpddrc
 
   // REGISTERS
   fy_regs #(
-      .NUM_PORTS (NUM_PORTS),
-      .APB_ADDR_W(APB_ADDR_W)
+      .NUM_PORTS     (NUM_PORTS),
+      .APB_ADDR_W    (APB_ADDR_W),
+      .RT_RESERVE_MIN(RtReserveMin)
   ) u_regs (
       .pclk_i        (pclk_i),
       .prst_ni       (prst_n),

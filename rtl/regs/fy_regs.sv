@@ -3,8 +3,9 @@ module fy_regs
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS  = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W = 12
+    parameter int unsigned NUM_PORTS      = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W     = 12,
+    parameter int unsigned RT_RESERVE_MIN = 0     // least PAGE.RT_RESERVE, zero without a real-time port
 ) (
     // APB
     input  logic                          pclk_i,
@@ -71,8 +72,9 @@ module fy_regs
   port_stats_t  [NUM_PORTS-1:0] counters;
 
   fy_regs_file #(
-      .NUM_PORTS (NUM_PORTS),
-      .APB_ADDR_W(APB_ADDR_W)
+      .NUM_PORTS     (NUM_PORTS),
+      .APB_ADDR_W    (APB_ADDR_W),
+      .RT_RESERVE_MIN(RT_RESERVE_MIN)
   ) u_file (
       .pclk_i          (pclk_i),
       .rst_ni          (prst_ni),
@@ -140,7 +142,7 @@ module fy_regs
 
   fy_regs_cfg_cdc #(
       .WIDTH      ($bits(ctrl_cfg_t)),
-      .RESET_VALUE(CTRL_CFG_RESET)
+      .RESET_VALUE(ctrl_cfg_reset(RT_RESERVE_MIN))
   ) u_ctrl_cdc (
       .src_clk_i    (pclk_i),
       .src_rst_ni   (prst_ni),

@@ -3,8 +3,9 @@ module fy_regs_file
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS  = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W = 12
+    parameter int unsigned NUM_PORTS      = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W     = 12,
+    parameter int unsigned RT_RESERVE_MIN = 0     // least PAGE.RT_RESERVE, zero without a real-time port
 ) (
     input  logic                          pclk_i,
     input  logic                          rst_ni,
@@ -198,8 +199,10 @@ module fy_regs_file
 
   // WATERMARK RULES
   // Checked on the values the write leaves, so a PAGE write whose RT_RESERVE
-  // no longer leaves room for WR_HIGH is refused too.
+  // no longer leaves room for WR_HIGH is refused too, and so is one whose
+  // RT_RESERVE is below the floor of the real-time port.
   localparam int unsigned LevelW = QUEUE_IDX_W + 1;
+  localparam logic [QUEUE_IDX_W-1:0] ReserveMin = QUEUE_IDX_W'(RT_RESERVE_MIN);
 
   logic [QUEUE_IDX_W-1:0] wr_high_new;
   logic [QUEUE_IDX_W-1:0] wr_low_new;
@@ -208,6 +211,16 @@ module fy_regs_file
   logic [QUEUE_IDX_W-1:0] rt_reserve_new;
   logic                   watermark_word;
   logic                   watermark_refused;
+  logic                   reserve_low;
+  logic                   reserve_low_q;  // of the stored value, for the assertion below
+
+  if (RT_RESERVE_MIN != 0) begin : g_reserve_floor
+    assign reserve_low   = rt_reserve_new < ReserveMin;
+    assign reserve_low_q = cfg_q.rt_reserve < ReserveMin;
+  end else begin : g_no_reserve_floor
+    assign reserve_low   = 1'b0;
+    assign reserve_low_q = 1'b0;
+  end
 
   always_comb begin
     wr_high_new      = cfg_q.wr_high;
@@ -230,6 +243,7 @@ module fy_regs_file
       || (word == WORD_ADDR_W'(W_PAGE)));
   assign watermark_refused = watermark_word && ((wr_low_new >= wr_high_new)
       || ((LevelW'(wr_high_new) + LevelW'(rt_reserve_new)) > LevelW'(QUEUE_DEPTH))
+      || reserve_low
       || (drain_min_new == '0)
       || ((LevelW'(drain_min_new) + LevelW'(wr_low_new)) > LevelW'(wr_high_new))
       || (drain_cycles_new == '0));
@@ -515,7 +529,7 @@ module fy_regs_file
 
   always_ff @(posedge pclk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q           <= CTRL_CFG_RESET;
+      cfg_q           <= ctrl_cfg_reset(RT_RESERVE_MIN);
       port_q          <= {NUM_PORTS{PORT_CFG_RESET}};
       timing_q        <= TIMING_RESET;
       mrw_q           <= '0;
@@ -566,6 +580,7 @@ module fy_regs_file
 
   assign watermark_legal = (cfg_q.wr_low < cfg_q.wr_high) && (cfg_q.drain_min != '0)
       && ((LevelW'(cfg_q.wr_high) + LevelW'(cfg_q.rt_reserve)) <= LevelW'(QUEUE_DEPTH))
+      && !reserve_low_q
       && ((LevelW'(cfg_q.drain_min) + LevelW'(cfg_q.wr_low)) <= LevelW'(cfg_q.wr_high))
       && (cfg_q.drain_cycles != '0);
 

@@ -79,6 +79,21 @@ package fy_regs_pkg;
       boot_sp: SP0
   };
 
+  // P3RT keeps at least rt_reserve_min queue entries for its real-time port, so
+  // its reset PAGE.RT_RESERVE is that floor, and its reset watermarks leave
+  // the general ports a third of their entries for reads.
+  function automatic ctrl_cfg_t ctrl_cfg_reset(int unsigned rt_reserve_min);
+    ctrl_cfg_t cfg;
+
+    cfg = CTRL_CFG_RESET;
+    if (rt_reserve_min != 0) begin
+      cfg.rt_reserve = QUEUE_IDX_W'(rt_reserve_min);
+      cfg.wr_high    = QUEUE_IDX_W'(24);
+      cfg.drain_min  = QUEUE_IDX_W'(16);
+    end
+    return cfg;
+  endfunction
+
   // PORT RESET
   // Region 0 opens the whole space for reads and writes.
   localparam region_t REGION_OPEN = '{
