@@ -32,7 +32,9 @@ entries and a port accepts up to ``MAX_READS`` reads at a time. While
 and ``DATA_FIFO_DEPTH`` W handshakes (fewer ARs when ``MAX_READS`` is
 smaller), and the real-time port up to ``CMD_FIFO_DEPTH`` ARs. The register
 rules and the performance figures are those of the defaults, so the
-watermark rule counts 48 entries whatever ``DEPTH`` is.
+watermark rule counts 48 entries whatever ``DEPTH`` is. The least
+``PAGE.RT_RESERVE`` of P3RT, which is also its reset value, is a third of
+``DEPTH`` rounded down: 16 at the default.
 
 Types named below (``phy_cmd_t``, ``phy_cmd_e``, ``phy_req_e``) come from the
 package ``fy_pkg``, whose declarations are part of this specification.
@@ -822,7 +824,10 @@ queue, whether admitted within or over budget, and never less than zero. A
 read leaves the queue when its data has come back without a PHY error or
 from its retry, and a write at its column command. A general port has an
 entry only while more entries are free than the reserve, and the real-time
-port while one is free. Under rule 4 a port needs the over-budget margin of
+port while one is free. On P3RT the reserve is at least 16 entries, which
+hold every request of a 16-beat read on one channel, and the reset
+watermarks leave the general ports a quarter of their 32 entries for reads
+when writes reach WR_HIGH. Under rule 4 a port needs the over-budget margin of
 12 entries (a quarter of the queue) free
 beyond that, so idle slots go to ports over budget only while a port within
 budget that asks next still finds an entry. Rules 1 to 3 do not look at the
@@ -1010,9 +1015,9 @@ every register as it was:
   tRAS, tRTP, tWR and tXP and a wait of 0 is taken as 1 (the self-refresh
   entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
-  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0
-  no longer holds, with the fields taken after the byte strobes are applied
-  (the watermark rule).
+  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW, DRAIN_CYCLES > 0
+  and, on P3RT, RT_RESERVE >= 16 no longer holds, with the fields taken
+  after the byte strobes are applied (the watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -1083,9 +1088,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x014
      - WATERMARK
      - RW
-     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (24),
-       [31:24] DRAIN_CYCLES (64). Refused with ``PSLVERR`` outside the
-       watermark rule
+     - [5:0] WR_HIGH (32 on P4, 24 on P3RT), [13:8] WR_LOW (8), [21:16]
+       DRAIN_MIN, writes (24 on P4, 16 on P3RT), [31:24] DRAIN_CYCLES (64).
+       Refused with ``PSLVERR`` outside the watermark rule
    * - 0x018
      - URGENCY
      - RW
@@ -1093,8 +1098,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
-       On P4 it reserves nothing and counts only in the watermark rule.
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0 on
+       P4, 16 on P3RT). On P4 it reserves nothing and counts only in the
+       watermark rule; on P3RT it is never below 16.
        Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column
