@@ -235,8 +235,9 @@ PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1 MAX_READS=32 ROB_BAN
 PNR_PARAMS_fy_port ?= MAX_READS=16 ROB_BANK_SLOTS=16 CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=2 \
 	READ_FIFO_DEPTH=4
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
-# fy_regs has 46,169 cells with four ports, so it is laid out with two.
-PNR_PARAMS_fy_regs ?= NUM_PORTS=2
+# fy_regs has 46,169 cells with four ports, so it is laid out with two, and
+# with the real-time reserve floor of P3RT.
+PNR_PARAMS_fy_regs ?= NUM_PORTS=2 RT_RESERVE_MIN=16
 # fy_sched has 63,434 cells at 48 entries, so the two queue units are laid
 # out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16
