@@ -392,13 +392,22 @@ reads. One reviewer checked the change.
 Real-time reserve floor
 -----------------------
 
-A real-time read within budget waits for a freed entry once per request when
-the general ports fill the queue, because at the reset value of
-``PAGE.RT_RESERVE`` no entry is kept for it. We proposed that each P3RT
-queue keep at least 16 entries for the real-time port, with the watermark
-rule counting that floor. One reviewer checked the proposal from the
-requirements and the specification alone, by hand, and the P3RT tests ran
-on it. We withdrew it, so the first case stays open.
+On P3RT each queue keeps a reserve for the real-time port of at least a
+third of its entries, 16 at the default ``DEPTH``. ``PAGE.RT_RESERVE``
+resets to that floor, and a write below it is refused under the watermark
+rule. The general ports then hold at most 32 entries, so P3RT has reset
+watermarks of its own: WR_HIGH 24, WR_LOW 8 and DRAIN_MIN 16. They leave 8
+general entries for reads when the writes reach WR_HIGH. P4 has no floor and
+keeps its reset values.
+
+The floor answers E1, in which a real-time read within budget waited for a
+freed entry once per request. We reviewed it by hand from the requirements
+and the specification, working each case through the rules of Quality of
+service and the register rules, and ran no test for this review. E5 is
+closed in the text and E2 at the reset watermarks. E1 is closed only while
+the real-time port cannot hold more entries in one queue than the reserve,
+which RT_LIMIT at most RT_RESERVE ensures for reads of up to 16 beats. E3,
+E4, E6 and E7 stay open.
 
 .. list-table::
    :header-rows: 1
@@ -411,48 +420,64 @@ on it. We withdrew it, so the first case stays open.
      - Covered by
    * - E1
      - P3RT at reset values but the real-time port's QOS_RATE 0x0080,
-       QOS_BURST 128 and RT_LIMIT 32. Two general ports fill channel 0 with
-       row misses to one bank, so an entry leaves about once per row cycle.
-       Each request of a real-time read waits for an entry of its own, and
-       the waits of one read add up past its budget and past 300 cycles.
+       QOS_BURST 128 and RT_LIMIT 32, with RT_RESERVE 0. Two general ports
+       fill channel 0 with row misses to one bank, so an entry leaves about
+       once per row cycle. Each request of a real-time read waits for an
+       entry of its own, and the waits of one read add up past its budget
+       and past 300 cycles.
      - high
-     - None yet (known issue). The floor met the budget here but failed E2
-       to E4.
-     - ``make top-p3rt-rt-latency-one-bank``
+     - The floor. A request of the real-time port finds an entry while the
+       port holds fewer than RT_RESERVE entries in the queue, because the
+       general ports never hold more than 48 - RT_RESERVE. With RT_LIMIT at
+       most RT_RESERVE, 16 at the floor, that holds for every request. With
+       RT_LIMIT 32 a request beyond the reserve still waits, which is E3.
+     - ``make top-p3rt-rt-latency-one-bank`` (RT_LIMIT 32, so it can also
+       meet E3)
    * - E2
-     - With the floor, the general ports hold 32 entries, which is the
-       reset WR_HIGH. A drain starts only when every general entry is a
-       write, so a queued general reader holds the writers back. A general
-       port got 0.42 of its rate beside a saturating real-time port.
+     - The general ports hold at most 48 - RT_RESERVE entries. With WR_HIGH
+       equal to that, a drain starts only when every general entry is a
+       write, so a queued general reader holds the writers back and a
+       general port falls far below its rate beside a saturating real-time
+       port.
      - high
-     - The drain rule must change with any reserve of this size.
+     - The P3RT reset WR_HIGH is 24, so a drain starts with up to 8 general
+       reads in the queue and no longer needs every general entry to be a
+       write. Closed at the reset watermarks. WR_HIGH 32 is E6.
      - ``make top-p3rt-share``, ``make top-p3rt-rt-over-budget``,
        ``make top-p3rt-rt-drain-share``
    * - E3
-     - With the floor, a drain of row-miss writes to one bank runs when the
-       real-time port accepts 32 beats for one channel. Requests beyond the
-       reserve wait for entries and are not queued when the drain ends, so
-       they are not among the reads urgent at the turn. The next drain
-       starts ahead of them, and their reads see two drains where the budget
-       counts one.
+     - RT_LIMIT 32. Port 0 keeps channel 0 full of row-miss writes to one
+       bank, and during a drain the real-time port accepts four 8-beat reads
+       for channel 0. The first 16 requests take the reserve, and the other
+       16 wait for entries and are not queued when the drain ends, so they
+       are not among the reads urgent at the turn. The next drain starts
+       once those have issued, before the first reads leave the queue, and
+       the later reads see two drains where the budget counts one.
      - high
-     - The next drain must also wait for the real-time requests within
-       budget that were waiting for an entry at the turn.
-     - ``make top-p3rt-rt-two-drains``, which without the floor fails
-       through E1
+     - None built. The case needs more than RT_RESERVE requests of the port
+       on one channel, which RT_LIMIT at most RT_RESERVE rules out. Either
+       the next drain also waits for every request of a real-time read
+       within budget whose AR was accepted before the turn, or the latency
+       limit of Quality of service is stated for RT_LIMIT at most
+       RT_RESERVE.
+     - ``make top-p3rt-rt-two-drains``
    * - E4
-     - With the floor, port 0 writes 31 blocks and reads back the first
-       while the real-time port keeps urgent reads in the queue. The read
-       waits on its write, no drain starts below WR_HIGH, and no general
-       request finds an entry. With QUEUE_WAIT 0 this lasts as long as the
-       urgent reads do.
+     - Reset watermarks. Port 0 writes 23 blocks of channel 0 and reads back
+       nine of them while the real-time port keeps urgent reads in the
+       queue. The general ports hold their 32 entries, every read waits on
+       its write and the writes stay below WR_HIGH, so no drain starts and
+       no general request finds an entry. The specification bounds this
+       only through URGENCY.QUEUE_WAIT (1,024 cycles at reset), and not at
+       all with QUEUE_WAIT 0. The starvation bound does not count these
+       cycles, because the queue has no entry for the port.
      - high
-     - Not reproduced: the probe test saw the blocking write issued soon
-       after the read. A drain that also starts when a general port within
-       budget finds no entry and a write is free to issue would close the
-       case by rule.
-     - ``make top-p3rt-gen-stall-reserve``, which passes with the floor
-       and without it
+     - None built. At the reset watermarks the case needs nine waiting
+       reads, and at WR_HIGH 32 one (E6). A drain that also starts when a
+       general port within budget finds no entry and a write is free to
+       issue would close it and E2 and E6 by rule, with an end stated so
+       that it issues at least one write.
+     - Not covered by a listed test. ``make top-p3rt-gen-stall-reserve``
+       runs the form with 31 writes and one read.
    * - E5
      - The specification did not say when an entry leaves the queue, or
        whether reserved entries count as queue space in the starvation
@@ -460,3 +485,24 @@ on it. We withdrew it, so the first case stays open.
      - low
      - Both are stated in Quality of service.
      - Text only
+   * - E6
+     - Software writes the P4 reset watermarks (WR_HIGH 32, WR_LOW 8,
+       DRAIN_MIN 24) on P3RT at RT_RESERVE 16. The watermark rule accepts
+       them, because WR_HIGH may reach 48 - RT_RESERVE. E2 then returns
+       unchanged, and E4 needs only one read that waits on a write.
+     - high
+     - None built. The drain rule proposed under E4 closes it. A watermark
+       rule that keeps WR_HIGH at most 40 - RT_RESERVE on P3RT would close
+       E2 at every setting but leave E4 at nine reads.
+     - Not covered
+   * - E7
+     - At reduced ``DEPTH`` the specification gives the least RT_RESERVE as
+       a third of ``DEPTH`` (5 at ``DEPTH`` 16, the GLS sizes), while the
+       watermark rule and the ``PAGE`` row require 16. The reset value then
+       breaks the rule as written, so a testbench from the specification
+       cannot tell which ``PAGE`` and ``WATERMARK`` writes are refused.
+     - medium
+     - The watermark rule and the ``PAGE`` row should name the least
+       RT_RESERVE of the build, a third of ``DEPTH`` and 16 at the default.
+       Not made.
+     - Not covered
