@@ -407,7 +407,7 @@ service and the register rules, and ran no test for this review. E5 is
 closed in the text and E2 at the reset watermarks. E1 is closed only while
 the real-time port cannot hold more entries in one queue than the reserve,
 which RT_LIMIT at most RT_RESERVE ensures for reads of up to 16 beats. E3,
-E4, E6 and E7 stay open.
+E4 and E6 stay open, and E7 is closed in the text.
 
 .. list-table::
    :header-rows: 1
@@ -502,7 +502,6 @@ E4, E6 and E7 stay open.
        breaks the rule as written, so a testbench from the specification
        cannot tell which ``PAGE`` and ``WATERMARK`` writes are refused.
      - medium
-     - The watermark rule and the ``PAGE`` row should name the least
+     - The watermark rule and the ``PAGE`` row now name the least
        RT_RESERVE of the build, a third of ``DEPTH`` and 16 at the default.
-       Not made.
-     - Not covered
+     - Text only

@@ -1016,7 +1016,7 @@ every register as it was:
   entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
   <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW, DRAIN_CYCLES > 0
-  and, on P3RT, RT_RESERVE >= 16 no longer holds, with the fields taken
+  and, on P3RT, RT_RESERVE >= DEPTH / 3 (16 at the default) no longer holds, with the fields taken
   after the byte strobes are applied (the watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
@@ -1099,8 +1099,8 @@ applies per beat, and one burst may meet both settings.
      - PAGE
      - RW
      - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0 on
-       P4, 16 on P3RT). On P4 it reserves nothing and counts only in the
-       watermark rule; on P3RT it is never below 16.
+       P4, a third of ``DEPTH`` on P3RT: 16). On P4 it reserves nothing and counts only in the
+       watermark rule; on P3RT it is never below a third of ``DEPTH``.
        Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column
