@@ -18,10 +18,23 @@ localparam logic [31:0] CTRL_INIT_EN = 32'h20;
 localparam logic [31:0] CTRL_RESET_VALUE = CTRL_REFRESH_EN;
 localparam logic [31:0] STATUS_INIT_DONE = 32'h04;
 
-// WATERMARK reset values
-localparam int unsigned WM_WR_HIGH = 32;
+// VARIANT
+`ifdef FY_P3RT
+localparam bit TB_P3RT = 1'b1;
+`else
+localparam bit TB_P3RT = 1'b0;
+`endif
+
+// WATERMARK AND PAGE RESET VALUES
+localparam int unsigned WM_WR_HIGH = TB_P3RT ? 24 : 32;
 localparam int unsigned WM_WR_LOW = 8;
+localparam int unsigned WM_DRAIN_MIN = TB_P3RT ? 16 : 24;
 localparam int unsigned WM_DRAIN_CYCLES = 64;
+localparam logic [31:0] WATERMARK_RESET = {
+  8'(WM_DRAIN_CYCLES), 2'b0, 6'(WM_DRAIN_MIN), 2'b0, 6'(WM_WR_LOW), 2'b0, 6'(WM_WR_HIGH)
+};
+localparam int unsigned RT_RESERVE_RESET = TB_P3RT ? 16 : 0;  // also the least value on P3RT
+localparam int unsigned WM_RULE_ENTRIES = 48;  // queue counted by the watermark rule at any DEPTH
 
 // Testbench around one controller: agents, models, checks and resets.
 class fy_tb_env;
@@ -65,6 +78,7 @@ class fy_tb_env;
   bit reduced_sizes = 0;
   int unsigned wr_high = WM_WR_HIGH;  // watermarks for the queue depth
   int unsigned wr_low = WM_WR_LOW;
+  int unsigned rt_reserve_least = RT_RESERVE_RESET;  // reset and least PAGE.RT_RESERVE
 
   // WRITE RUNS AT THE PHY
   // A run is a sequence of WR column commands on one channel with no RD
@@ -112,6 +126,21 @@ class fy_tb_env;
     wr_low = scale_entries(WM_WR_LOW);
     if (wr_high < 2) wr_high = 2;
     if (wr_low >= wr_high) wr_low = wr_high - 1;
+    rt_reserve_least = TB_P3RT ? depth / 3 : 0;
+  endfunction
+
+  // The watermark rule on WATERMARK and PAGE values
+  function bit watermark_legal(logic [31:0] watermark, logic [31:0] page);
+    int unsigned high;
+    int unsigned low;
+    int unsigned least;
+    int unsigned reserve;
+    high = int'(watermark[5:0]);
+    low = int'(watermark[13:8]);
+    least = int'(watermark[21:16]);
+    reserve = int'(page[13:8]);
+    return low < high && high + reserve <= WM_RULE_ENTRIES && least >= 1 && least <= high - low &&
+        watermark[31:24] != 0 && reserve >= rt_reserve_least;
   endfunction
 
   // Reset entry count n of the 48-entry queue taken to queue_depth, rounded
@@ -387,21 +416,34 @@ class fy_tb_env;
     end
   endtask
 
-  // The reset WR_HIGH of 32 is never reached in a smaller queue, so the
-  // watermarks are scaled to its depth. DRAIN_MIN keeps its reset relation
-  // to them and DRAIN_CYCLES its reset value. PAGE.RT_RESERVE is left at 0.
+  // The reset WR_HIGH of the variant is never reached in a smaller queue, so
+  // the watermarks are scaled to its depth. DRAIN_MIN is their difference, as
+  // at reset, and DRAIN_CYCLES keeps its reset value. PAGE.RT_RESERVE is left
+  // at its reset value, a third of the queue on P3RT, and the write is
+  // checked against the rule first so that a bad scaling reads as such.
   task program_scaled_watermarks();
     logic [31:0] value;
     logic [31:0] readback;
+    reg_read(REG_PAGE, readback);
+    if (readback[13:8] !== 6'(rt_reserve_least)) begin
+      fy_tb_log::error("apb", $sformatf(
+                       "PAGE reads %08h at reset, expected RT_RESERVE %0d for %0d entries",
+                       readback, rt_reserve_least, queue_depth));
+    end
     value = {8'(WM_DRAIN_CYCLES), 2'b0, 6'(wr_high - wr_low), 2'b0, 6'(wr_low), 2'b0, 6'(wr_high)};
+    if (!watermark_legal(value, {18'h0, 6'(rt_reserve_least), 8'h0})) begin
+      fy_tb_log::error("init", $sformatf(
+                       "scaled WATERMARK %08h breaks the watermark rule with RT_RESERVE %0d",
+                       value, rt_reserve_least));
+    end
     reg_write(REG_WATERMARK, value);
     reg_read(REG_WATERMARK, readback);
     if (readback !== value) begin
       fy_tb_log::error("apb", $sformatf("WATERMARK reads %08h after writing %08h", readback, value));
     end
     fy_tb_log::info("init", $sformatf(
-                    "queue of %0d entries: WR_HIGH %0d, WR_LOW %0d, DRAIN_MIN %0d", queue_depth,
-                    wr_high, wr_low, wr_high - wr_low));
+                    "queue of %0d entries: WR_HIGH %0d, WR_LOW %0d, DRAIN_MIN %0d, RT_RESERVE %0d",
+                    queue_depth, wr_high, wr_low, wr_high - wr_low, rt_reserve_least));
   endtask
 
   // Reset release, initialization and admission.
