@@ -113,9 +113,9 @@ class fy_test_reg_map extends fy_test;
     add(REG_CMD_WORD, "CMD", 32'h0000_0000);
     add(REG_INT_STATUS, "INT_STATUS", 32'h0000_0000);
     add(REG_INT_ENABLE, "INT_ENABLE", 32'h0000_0000);
-    add(REG_WATERMARK, "WATERMARK", 32'h4018_0820);
+    add(REG_WATERMARK, "WATERMARK", WATERMARK_RESET);
     add(REG_URGENCY, "URGENCY", 32'h0400_0004);
-    add(REG_PAGE, "PAGE", 32'h0000_0000);
+    add(REG_PAGE, "PAGE", {18'h0, 6'(RT_RESERVE_RESET), 8'h0});
     add(REG_REFCFG_WORD, "REFCFG", 32'h0000_0000);
     add(REG_ERRCFG_WINDOW, "ERRCFG_WINDOW", 32'h0001_0000);
     add(REG_ERRCFG_THRESH, "ERRCFG_THRESH", 32'h0000_0010);
@@ -316,6 +316,11 @@ class fy_test_reg_map extends fy_test;
   // WATERMARK AND PAGE
   // Fields as {DRAIN_CYCLES, DRAIN_MIN, WR_LOW, WR_HIGH}, one byte each.
   task watermark_rule();
+    if (TB_P3RT) watermark_rule_p3rt();
+    else watermark_rule_p4();
+  endtask
+
+  task watermark_rule_p4();
     refuse(REG_WATERMARK, '1, "WR_LOW not below WR_HIGH");
     refuse(REG_WATERMARK, '0, "WR_HIGH, DRAIN_MIN and DRAIN_CYCLES of 0");
 
@@ -351,6 +356,61 @@ class fy_test_reg_map extends fy_test;
     accept(REG_PAGE, 32'h0000_2F00, 32'h0000_2F00);
     refuse(REG_WATERMARK, 32'h0101_0002, "WR_HIGH of 2 with RT_RESERVE 47");
     accept(REG_PAGE, '0, '0);
+    accept(REG_WATERMARK, reset_value[REG_WATERMARK], reset_value[REG_WATERMARK]);
+  endtask
+
+  // P3RT starts from RT_RESERVE 16, its least value, so WR_HIGH is at most
+  // 32 and WR_LOW at most 31. Bit 5 of WR_LOW cannot be set by an accepted
+  // write and is left out of the field sweep.
+  task watermark_rule_p3rt();
+    refuse(REG_WATERMARK, '1, "WR_LOW not below WR_HIGH");
+    refuse(REG_WATERMARK, '0, "WR_HIGH, DRAIN_MIN and DRAIN_CYCLES of 0");
+
+    // Accepted settings that between them set every other field bit. The
+    // bits that no field holds are written as ones in the first.
+    accept(REG_WATERMARK, 32'hFFC1_DFE0, 32'hFF01_1F20);
+    accept(REG_WATERMARK, 32'h0120_0020, 32'h0120_0020);
+    accept(REG_WATERMARK, 32'h801E_011F, 32'h801E_011F);
+    accept(REG_WATERMARK, 32'h7E10_0F1F, 32'h7E10_0F1F);
+
+    // Each inequality one step past its bound
+    refuse(REG_WATERMARK, 32'h0121_0020, "DRAIN_MIN above WR_HIGH - WR_LOW");
+    refuse(REG_WATERMARK, 32'h0101_1414, "WR_LOW equal to WR_HIGH");
+    refuse(REG_WATERMARK, 32'h0101_0021, "WR_HIGH 33 above 48 - RT_RESERVE 16");
+    refuse(REG_WATERMARK, 32'h0000_0120, "DRAIN_MIN and DRAIN_CYCLES of 0");
+    refuse(REG_WATERMARK, 32'h0100_0120, "DRAIN_MIN of 0");
+    refuse(REG_WATERMARK, 32'h001F_0120, "DRAIN_CYCLES of 0");
+
+    // The rule takes the fields after the byte strobes.
+    refuse(REG_WATERMARK, 32'h00FF_FFFF, "DRAIN_CYCLES of 0 through one strobe", 4'b1000);
+    refuse(REG_WATERMARK, 32'hFFFF_FF3F, "WR_HIGH of 63 through one strobe", 4'b0001);
+    refuse(REG_WATERMARK, 32'hFFFF_FF21, "WR_HIGH of 33 through one strobe", 4'b0001);
+    accept(REG_WATERMARK, 32'hFF01_FFFF, 32'h7E01_0F1F, 4'b0100);
+
+    // PAGE from WR_HIGH 31: IDLE_CLOSE has no rule, RT_RESERVE has the floor
+    // of 16 and counts against WR_HIGH.
+    refuse(REG_PAGE, '1, "RT_RESERVE of 63 with WR_HIGH 31");
+    accept(REG_PAGE, 32'h0000_10FF, 32'h0000_10FF);
+    refuse(REG_PAGE, '0, "RT_RESERVE of 0 below the floor of 16");
+    refuse(REG_PAGE, 32'h0000_0F00, "RT_RESERVE of 15 below the floor of 16");
+    refuse(REG_PAGE, 32'h0000_0000, "RT_RESERVE of 0 through one strobe", 4'b0010);
+    refuse(REG_PAGE, 32'h0000_0F00, "RT_RESERVE of 15 through one strobe", 4'b0010);
+    accept(REG_PAGE, 32'h0000_1000, 32'h0000_1000);
+    accept(REG_PAGE, 32'h0000_1100, 32'h0000_1100);
+    refuse(REG_WATERMARK, 32'h0000_0020, "WR_HIGH of 32 with RT_RESERVE 17", 4'b0001);
+    accept(REG_PAGE, 32'h0000_1000, 32'h0000_1000);
+    accept(REG_WATERMARK, 32'h0000_0020, 32'h7E01_0F20, 4'b0001);
+    refuse(REG_PAGE, 32'h0000_1100, "RT_RESERVE of 17 with WR_HIGH 32");
+    refuse(REG_PAGE, 32'h0000_1100, "RT_RESERVE of 17 with WR_HIGH 32 through one strobe",
+           4'b0010);
+    refuse(REG_PAGE, 32'h0000_0F00, "RT_RESERVE of 15 with WR_HIGH 32");
+    accept(REG_PAGE, 32'hFFFF_D0FF, 32'h0000_10FF);
+    accept(REG_WATERMARK, 32'h0101_0001, 32'h0101_0001);
+    accept(REG_PAGE, 32'h0000_2F00, 32'h0000_2F00);
+    refuse(REG_PAGE, 32'h0000_3000, "RT_RESERVE of 48 with WR_HIGH 1");
+    refuse(REG_WATERMARK, 32'h0101_0002, "WR_HIGH of 2 with RT_RESERVE 47");
+    refuse(REG_PAGE, 32'h0000_0F00, "RT_RESERVE of 15 with WR_HIGH 1");
+    accept(REG_PAGE, reset_value[REG_PAGE], reset_value[REG_PAGE]);
     accept(REG_WATERMARK, reset_value[REG_WATERMARK], reset_value[REG_WATERMARK]);
   endtask
 
