@@ -151,11 +151,10 @@ endclass
 //   at least the beats whose B was seen, less the WRs in those rows,
 //   at most the W beats handshaken, less the same WRs.
 class fy_test_drain_frame extends fy_test_share_frame;
-  localparam int unsigned WrHigh = 32;  // WATERMARK reset values
-  localparam int unsigned WrLow = 8;
+  localparam int unsigned WrHigh = WM_WR_HIGH;  // WATERMARK reset values
+  localparam int unsigned WrLow = WM_WR_LOW;
   localparam int unsigned DrainMin = 8;
-  localparam int unsigned DrainCycles = 64;
-  localparam logic [31:0] WatermarkReset = 32'h4018_0820;
+  localparam int unsigned DrainCycles = WM_DRAIN_CYCLES;
 
   fy_drain_trace trace;
   fy_axi_txn writes[$];  // writes of the measured streams
@@ -180,7 +179,7 @@ class fy_test_drain_frame extends fy_test_share_frame;
     env.reg_read(REG_WATERMARK, value);
     figure(name, $sformatf(
            "WATERMARK reads %08h (reset value %08h), URGENCY.THRESH %0d, QUEUE_WAIT %0d, ARUSER %0d, RT_LIMIT %0d, PAGE.RT_RESERVE %0d",
-           value, WatermarkReset, urgency_thresh, queue_wait, rt_deadline, rt_limit, rt_reserve));
+           value, WATERMARK_RESET, urgency_thresh, queue_wait, rt_deadline, rt_limit, rt_reserve));
   endtask
 
   // ADDRESSES
@@ -849,12 +848,13 @@ endclass
 
 // WATERMARK AND PAGE REFUSALS
 // Every write that would leave WR_LOW >= WR_HIGH, WR_HIGH > 48 - RT_RESERVE,
-// DRAIN_MIN of zero or above WR_HIGH - WR_LOW, or DRAIN_CYCLES of zero must
-// get PSLVERR and leave both registers as they were. Edge values must be
-// taken. Byte-strobe writes are judged on the value they would leave. Each
-// write is followed by a read of both registers against a shadow copy.
+// DRAIN_MIN of zero or above WR_HIGH - WR_LOW, DRAIN_CYCLES of zero, or on
+// P3RT an RT_RESERVE below 16 must get PSLVERR and leave both registers as
+// they were. Edge values must be taken. Byte-strobe writes are judged on the
+// value they would leave. Each write is followed by a read of both
+// registers against a shadow copy. The case table of each variant starts
+// from its reset values, RT_RESERVE 0 on P4 and 16 on P3RT.
 class fy_test_drain_regs extends fy_test_perf;
-  localparam logic [31:0] WatermarkReset = 32'h4018_0820;
   localparam int QueueEntries = 48;
 
   logic [31:0] watermark_shadow;
@@ -886,7 +886,7 @@ class fy_test_drain_regs extends fy_test_perf;
 
   // The rule as the test reads it, to cross-check the expected outcome of
   // each case.
-  static function bit legal(logic [31:0] wm, logic [31:0] pg);
+  function bit legal(logic [31:0] wm, logic [31:0] pg);
     int high;
     int low;
     int least;
@@ -898,7 +898,7 @@ class fy_test_drain_regs extends fy_test_perf;
     cycles = int'(wm[31:24]);
     reserve = int'(pg[13:8]);
     return low < high && high <= QueueEntries - reserve && least != 0 && least <= high - low &&
-        cycles != 0;
+        cycles != 0 && reserve >= int'(env.rt_reserve_least);
   endfunction
 
   // A register found off its expected value is written back to it, so the
@@ -977,18 +977,7 @@ class fy_test_drain_regs extends fy_test_perf;
     try_write(REG_PAGE, data, strb, 0, why);
   endtask
 
-  virtual task body();
-    fy_axi_txn txn;
-    logic [AXI_ADDR_W-1:0] addr;
-    bit wrong;
-    env.bringup();
-    refused = 0;
-    taken = 0;
-    mismatched = 0;
-    watermark_shadow = WatermarkReset;
-    page_shadow = 32'h0;
-    check_both("reset values", wrong);
-
+  task cases_p4();
     // Whole-register refusals, RT_RESERVE 0
     refuse_wm(watermark(32, 32, 8, 64), "WR_LOW equal to WR_HIGH");
     refuse_wm(watermark(8, 32, 1, 64), "WR_LOW above WR_HIGH");
@@ -1038,9 +1027,85 @@ class fy_test_drain_regs extends fy_test_perf;
     accept_page(page(63, 5), "byte 0: IDLE_CLOSE, RT_RESERVE byte not selected", 4'b0001);
     accept_page(page(9, 0), "byte 1: RT_RESERVE 9 with WR_HIGH 39", 4'b0010);
 
-    // Reset values back, then traffic through the block
+    // Reset values back
     accept_page(page(0, 0), "PAGE back to its reset value");
-    accept_wm(WatermarkReset, "WATERMARK back to its reset value");
+    accept_wm(WATERMARK_RESET, "WATERMARK back to its reset value");
+  endtask
+
+  task cases_p3rt();
+    // Whole-register refusals, RT_RESERVE 16
+    refuse_wm(watermark(24, 24, 8, 64), "WR_LOW equal to WR_HIGH");
+    refuse_wm(watermark(8, 24, 1, 64), "WR_LOW above WR_HIGH");
+    refuse_wm(watermark(33, 8, 8, 64), "WR_HIGH 33 above 48 - RT_RESERVE");
+    refuse_wm(watermark(63, 8, 8, 64), "WR_HIGH 63");
+    refuse_wm(watermark(24, 8, 0, 64), "DRAIN_MIN 0");
+    refuse_wm(watermark(24, 8, 17, 64), "DRAIN_MIN one above WR_HIGH - WR_LOW");
+    refuse_wm(watermark(24, 8, 63, 64), "DRAIN_MIN 63");
+    refuse_wm(watermark(24, 8, 8, 0), "DRAIN_CYCLES 0");
+    refuse_wm(32'h0, "all fields zero");
+
+    // Edge values
+    accept_wm(watermark(24, 23, 1, 64), "WR_LOW = WR_HIGH - 1 with DRAIN_MIN 1");
+    accept_wm(watermark(24, 8, 16, 64), "DRAIN_MIN = WR_HIGH - WR_LOW");
+    accept_wm(watermark(24, 8, 1, 1), "DRAIN_MIN 1 and DRAIN_CYCLES 1");
+    accept_wm(watermark(1, 0, 1, 255), "WR_HIGH 1, WR_LOW 0, DRAIN_CYCLES 255");
+    accept_wm(watermark(32, 8, 8, 64), "WR_HIGH 32 with RT_RESERVE 16");
+
+    // RT_RESERVE below its floor and against WR_HIGH
+    refuse_page(page(0, 0), "RT_RESERVE 0 below 16");
+    refuse_page(page(1, 0), "RT_RESERVE 1 below 16");
+    refuse_page(page(8, 0), "RT_RESERVE 8 below 16");
+    refuse_page(page(15, 0), "RT_RESERVE 15 below 16");
+    refuse_page(page(17, 0), "RT_RESERVE 17 with WR_HIGH 32");
+    accept_wm(watermark(24, 8, 8, 64), "WR_HIGH 24");
+    accept_page(page(24, 16), "RT_RESERVE 24 with WR_HIGH 24");
+    refuse_wm(watermark(25, 8, 8, 64), "WR_HIGH 25 with RT_RESERVE 24");
+    refuse_page(page(25, 16), "RT_RESERVE 25 with WR_HIGH 24");
+    refuse_page(page(63, 16), "RT_RESERVE 63 with WR_HIGH 24");
+    refuse_page(page(8, 16), "RT_RESERVE 8 with WR_HIGH 24, below 16");
+    accept_page(page(24, 200), "IDLE_CLOSE alone with RT_RESERVE 24");
+    accept_wm(watermark(24, 23, 1, 64), "WR_HIGH = 48 - RT_RESERVE with WR_LOW 23");
+
+    // Byte strobes on WATERMARK, from WR_HIGH 24, WR_LOW 8, DRAIN_MIN 8,
+    // DRAIN_CYCLES 64
+    accept_wm(watermark(24, 8, 8, 64), "back to WR_HIGH 24, WR_LOW 8");
+    refuse_wm(watermark(25, 0, 0, 0), "byte 0: WR_HIGH 25", 4'b0001);
+    refuse_wm(watermark(8, 0, 0, 0), "byte 0: WR_HIGH equal to WR_LOW", 4'b0001);
+    refuse_wm(watermark(0, 24, 0, 0), "byte 1: WR_LOW equal to WR_HIGH", 4'b0010);
+    refuse_wm(watermark(0, 0, 0, 0), "byte 2: DRAIN_MIN 0", 4'b0100);
+    refuse_wm(watermark(0, 0, 17, 0), "byte 2: DRAIN_MIN 17", 4'b0100);
+    refuse_wm(watermark(0, 0, 0, 0), "byte 3: DRAIN_CYCLES 0", 4'b1000);
+    accept_wm(watermark(20, 8, 8, 0), "bytes 0 to 2, byte 3 zero but not selected", 4'b0111);
+    accept_wm(watermark(23, 63, 63, 0), "byte 0: WR_HIGH 23, other bytes not selected", 4'b0001);
+    accept_wm(watermark(0, 0, 0, 1), "byte 3: DRAIN_CYCLES 1", 4'b1000);
+    accept_wm(watermark(0, 22, 1, 0), "bytes 1 and 2: WR_LOW 22, DRAIN_MIN 1", 4'b0110);
+    refuse_wm(watermark(0, 0, 2, 0), "byte 2: DRAIN_MIN 2 above WR_HIGH - WR_LOW", 4'b0100);
+
+    // Byte strobes on PAGE, WR_HIGH 23
+    refuse_page(page(26, 0), "byte 1: RT_RESERVE 26 with WR_HIGH 23", 4'b0010);
+    accept_page(page(63, 5), "byte 0: IDLE_CLOSE, RT_RESERVE byte not selected", 4'b0001);
+    accept_page(page(25, 0), "byte 1: RT_RESERVE 25 with WR_HIGH 23", 4'b0010);
+    refuse_page(page(15, 0), "byte 1: RT_RESERVE 15 below 16", 4'b0010);
+    accept_page(page(16, 0), "byte 1: RT_RESERVE 16", 4'b0010);
+
+    // Reset values back
+    accept_page(page(16, 0), "PAGE back to its reset value");
+    accept_wm(WATERMARK_RESET, "WATERMARK back to its reset value");
+  endtask
+
+  virtual task body();
+    fy_axi_txn txn;
+    logic [AXI_ADDR_W-1:0] addr;
+    bit wrong;
+    env.bringup();
+    refused = 0;
+    taken = 0;
+    mismatched = 0;
+    watermark_shadow = WATERMARK_RESET;
+    page_shadow = page(int'(env.rt_reserve_least), 0);
+    check_both("reset values", wrong);
+    if (TB_P3RT) cases_p3rt();
+    else cases_p4();
     figure("drain-regs", $sformatf(
            "%0d writes the rule refuses and %0d it takes, %0d of them answered otherwise (PSLVERR or value read back)",
            refused, taken, mismatched));

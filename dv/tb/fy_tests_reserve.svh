@@ -1,9 +1,9 @@
 // Frame of the real-time reserve tests of P3RT. Every register keeps its
-// reset value unless a test names it, so PAGE.RT_RESERVE is 0 and no queue
-// entry is kept for the real-time port. The real-time reads use rows 0x0200
+// reset value unless a test names it, so PAGE.RT_RESERVE is 16, and
+// WATERMARK has WR_HIGH 24 and WR_LOW 8. The real-time reads use rows 0x0200
 // and up, port 0 rows 0x0400 to 0x04FF and port 1 rows 0x0500 to 0x05FF.
 class fy_test_reserve extends fy_test_rt;
-  localparam int unsigned WrHigh = 32;  // reset value
+  localparam int unsigned WrHigh = WM_WR_HIGH;  // reset value
   localparam logic [15:0] RtRowBase = 16'h0200;
 
   fy_share_watch rows;
@@ -109,12 +109,12 @@ endclass
 // Port 0 writes single beats to bank 1 of bank group 1 on channel 0, each in
 // another row, and keeps offering. Its writes fill the queue with row misses
 // of one bank, which reaches WR_HIGH, and the channel drains. A round waits
-// until the lower bound of the queued writes (B seen less WR issued) is 32
-// and a WR was the last column command within 40 cycles. The real-time port
-// then accepts four 8-beat INCR reads in consecutive cycles, each in the
-// first 256 bytes of its own 4 KB page from 0x02000000, so 32 requests go to
-// channel 0 at once. Those that find no free entry wait for entries to
-// leave. Port 0 keeps writing, so the writes refill behind them.
+// until the lower bound of the queued writes (B seen less WR issued) is
+// WR_HIGH (24) and a WR was the last column command within 40 cycles. The
+// real-time port then accepts four 8-beat INCR reads in consecutive cycles,
+// each in the first 256 bytes of its own 4 KB page from 0x02000000, so 32
+// requests go to channel 0 at once. Those that find no free entry wait for
+// entries to leave. Port 0 keeps writing, so the writes refill behind them.
 //
 // Every read must complete within 300 cycles and within the latency budget,
 // which allows for one drain. The write phases between the AR handshake and
