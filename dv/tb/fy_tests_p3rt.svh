@@ -167,10 +167,11 @@ endclass
 //     so every real-time read is urgent from its admission,
 //   URGENCY.QUEUE_WAIT at its reset value of 1024,
 //   RT_LIMIT 32 beats, two reads of 16 beats accepted at a time,
-//   PAGE.RT_RESERVE 8 queue entries,
+//   PAGE.RT_RESERVE 16 queue entries, the least value P3RT takes, which
+//     equals its reset value,
 //   QoS of every port at its reset values.
 // With reset_settings set, URGENCY and PAGE keep their reset values
-// (THRESH 4, QUEUE_WAIT 1024, RT_RESERVE 0) and only RT_LIMIT is written.
+// (THRESH 4, QUEUE_WAIT 1024, RT_RESERVE 16) and only RT_LIMIT is written.
 // Each real-time read then takes the next 4 KB page of 256 from 0x02000000,
 // starts at the page base and draws its ARUSER from 0 to 255 and its ARID
 // from 0 to 7, and the general ports issue 2-beat bursts anywhere in the
@@ -198,7 +199,7 @@ class fy_test_rt extends fy_test_perf;
   int unsigned urgency_thresh = 8;
   int unsigned queue_wait = 1024;
   int unsigned rt_limit = 32;
-  int unsigned rt_reserve = 8;
+  int unsigned rt_reserve;
   bit reset_settings = 0;
   fy_rt_pacer pacer;  // paces the AR handshakes of rt_stream when set
 
@@ -217,6 +218,7 @@ class fy_test_rt extends fy_test_perf;
   // URGENCY.QUEUE_WAIT, to see a test fail without urgency.
   function new(fy_tb_env env);
     super.new(env);
+    rt_reserve = env.rt_reserve_least;
     void'($value$plusargs("rt_thresh=%d", urgency_thresh));
     void'($value$plusargs("rt_queue_wait=%d", queue_wait));
   endfunction
@@ -229,7 +231,7 @@ class fy_test_rt extends fy_test_perf;
     reset_settings = 1;
     urgency_thresh = 4;
     queue_wait = 1024;
-    rt_reserve = 0;
+    rt_reserve = env.rt_reserve_least;
   endfunction
 
   task program_display();

@@ -69,10 +69,11 @@ endclass
 
 // Frame of the share and isolation tests of P3RT. The real-time port is
 // programmed as in the other real-time tests (ARUSER 6 with URGENCY.THRESH 8,
-// PAGE.RT_RESERVE 8), with QOS_RATE 0x0080, QOS_BURST 64 and STARVE_BOUND
-// 256. Its master keeps more reads offered than RT_LIMIT lets in, so the
-// port is held by the limit and runs over budget. Its reads are then held
-// to the starvation limit, and the 300-cycle figure is only reported.
+// PAGE.RT_RESERVE 16, its least value), with QOS_RATE 0x0080, QOS_BURST 64
+// and STARVE_BOUND 256. Its master keeps more reads offered than RT_LIMIT
+// lets in, so the port is held by the limit and runs over budget. Its reads
+// are then held to the starvation limit, and the 300-cycle figure is only
+// reported.
 // General ports saturate with no pause and take every response.
 class fy_test_share_frame extends fy_test_rt;
   localparam longint Window = 10000;  // cycles at SP0
