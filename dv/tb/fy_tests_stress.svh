@@ -429,21 +429,21 @@ class fy_test_stress extends fy_test_feature;
     int unsigned drain_min;
     int unsigned drain_cycles;
     bit refuse;
-    room = QUEUE_DEPTH - (env.read_only[2] ? 12 : 0);
+    room = WM_RULE_ENTRIES - reserve_most();
     high = fy_urand_range(1, room);
     low = fy_urand_range(0, high - 1);
     drain_min = fy_urand_range(1, high - low);
     drain_cycles = fy_urand_range(1, 255);
     refuse = watermark_refusals && (force_refuse || $urandom % 8 == 0);
     if (refuse) begin
-      reserve = shadow.exists(REG_PAGE) ? int'(shadow[REG_PAGE][13:8]) : 0;
+      reserve = shadow.exists(REG_PAGE) ? int'(shadow[REG_PAGE][13:8]) : env.rt_reserve_least;
       case ($urandom % 5)
         0: drain_min = 0;
         1: drain_cycles = 0;
         2: low = fy_urand_range(high, 63);
         3: drain_min = fy_urand_range(high - low + 1, 63);
         default: begin
-          high = fy_urand_range(QUEUE_DEPTH - reserve + 1, 63);
+          high = fy_urand_range(WM_RULE_ENTRIES - reserve + 1, 63);
           low = fy_urand_range(0, high - 1);
           drain_min = fy_urand_range(1, high - low > 63 ? 63 : high - low);
         end
@@ -454,8 +454,7 @@ class fy_test_stress extends fy_test_feature;
       write_reg(REG_WATERMARK, value);
       return;
     end
-    // Reset value: WR_HIGH 32, WR_LOW 8, DRAIN_MIN 24, DRAIN_CYCLES 64
-    if (!shadow.exists(REG_WATERMARK)) shadow[REG_WATERMARK] = 32'h4018_0820;
+    if (!shadow.exists(REG_WATERMARK)) shadow[REG_WATERMARK] = WATERMARK_RESET;
     write_reg(REG_WATERMARK, value, 1);
     env.reg_read(REG_WATERMARK, value);
     n_wm_refused++;
@@ -465,6 +464,12 @@ class fy_test_stress extends fy_test_feature;
                        shadow[REG_WATERMARK], value));
     end
   endtask
+
+  // RT_RESERVE is drawn from its least value, 0 on P4 and 16 on P3RT, to 8
+  // above that on P3RT, so WR_HIGH goes up to its P3RT reset value of 24.
+  function int unsigned reserve_most();
+    return env.rt_reserve_least + (env.read_only[2] ? 8 : 0);
+  endfunction
 
   // Scheduler, QoS and power registers
   task random_global_registers();
@@ -476,7 +481,7 @@ class fy_test_stress extends fy_test_feature;
     write_reg(REG_URGENCY, value);
     value = {
       18'h0,
-      6'(env.read_only[2] ? fy_urand_range(0, 12) : 0),
+      6'(fy_urand_range(env.rt_reserve_least, reserve_most())),
       8'(($urandom % 3 == 0) ? 0 : fy_urand_range(1, 64))
     };
     write_reg(REG_PAGE, value);
