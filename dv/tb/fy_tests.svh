@@ -526,7 +526,7 @@ class fy_test_hazard extends fy_test;
     if (!$value$plusargs("queue_wait=%d", queue_wait)) queue_wait = 16;
     if (!$value$plusargs("idle_close=%d", idle_close)) idle_close = 4;
     env.reg_write(REG_URGENCY, {16'(queue_wait), 8'h0, 8'd4});
-    env.reg_write(REG_PAGE, {18'h0, 6'd0, 8'(idle_close)});
+    env.reg_write(REG_PAGE, {18'h0, 6'(env.rt_reserve_least), 8'(idle_close)});
     one_bank_pressure();
   endtask
 endclass
@@ -748,7 +748,7 @@ class fy_test_reset_apb extends fy_test_reset;
                          "CTRL after the reset is %08h, expected %08h", value, CTRL_RESET_VALUE));
       end
       env.reg_read(REG_WATERMARK, value);
-      if (value !== 32'h4018_0820) begin
+      if (value !== WATERMARK_RESET) begin
         fy_tb_log::error("reset-apb", $sformatf("WATERMARK after the reset is %08h", value));
       end
       env.reg_read(REG_PORT_BASE + 12'h004, value);

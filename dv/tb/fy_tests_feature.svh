@@ -417,7 +417,7 @@ class fy_test_selfrefresh extends fy_test_feature;
 
       wakes_before = clock_wakes;
       if (stay == 1) begin
-        env.reg_write(REG_WATERMARK, 32'h4018_0820);
+        env.reg_write(REG_WATERMARK, WATERMARK_RESET);
         for (int wait_ns = 0; wait_ns < 2000 && clock_wakes == wakes_before; wait_ns += 10) #10ns;
         if (clock_wakes == wakes_before) begin
           fy_tb_log::error("selfrefresh",
