@@ -229,7 +229,12 @@ Errors and refused commands
    * - APB errors: a ``WATERMARK`` or ``PAGE`` write outside the watermark
        rule, with every byte-strobe case
      - regs lines and branches
-     - ``unit-regs``
+     - ``unit-regs``, ``top-reg-map``, ``top-drain-regs``
+   * - APB errors: on P3RT, a ``WATERMARK`` or ``PAGE`` write that leaves
+       ``RT_RESERVE`` below 16, whole or through the byte strobe, and
+       ``RT_RESERVE`` 17 with ``WR_HIGH`` 32
+     - regs lines and branches
+     - ``top-p3rt-reg-map``, ``top-p3rt-drain-regs``
    * - APB errors: a ``CTRL`` write with BOOT_SP 3, whole or in byte 1 alone
      - regs lines and branches, ``a_refused_ctrl_kept``
      - ``unit-regs`` (``test_boot_sp_rule``), ``top-reg-map``,
@@ -1053,12 +1058,17 @@ so there the two values reach the testbench alone. The bench then differs
 from the full-size one as follows:
 
 - After initialization and before ``CTRL.ADMIT_EN`` is set, it writes
-  ``WATERMARK`` with the reset watermarks scaled to the queue depth and
-  rounded, so ``WR_HIGH`` is 11 and ``WR_LOW`` 3 for 16 entries. ``DRAIN_MIN``
-  is their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
+  ``WATERMARK`` with the reset watermarks of the variant scaled to the queue
+  depth and rounded. For 16 entries ``WR_HIGH`` is 11 and ``WR_LOW`` 3 on P4
+  (from 32 and 8), and 8 and 3 on P3RT (from 24 and 8). ``DRAIN_MIN`` is
+  their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
   of 64. The write must pass without ``PSLVERR`` and read back unchanged.
-  ``PAGE.RT_RESERVE`` stays at 0, because neither ``smoke`` nor ``random``
-  sets it. With ``+reset_watermarks`` the bench leaves the reset values.
+  ``PAGE.RT_RESERVE`` keeps its reset value, 0 on P4 and a third of the queue
+  on P3RT (5 for 16 entries), which the bench reads and checks before the
+  write, and neither ``smoke`` nor ``random`` changes it. The scaled
+  ``WR_HIGH`` stays within 48 less that value, so the write keeps to the
+  watermark rule. With ``+reset_watermarks`` the bench leaves the reset
+  values.
 - The scoreboard fails an AR handshake on a port that already has
   ``MAX_READS`` reads outstanding, counted from the AR handshake to the
   handshake of the last R beat. A last R beat and an AR in the same edge
