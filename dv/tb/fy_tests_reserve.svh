@@ -512,7 +512,9 @@ class fy_test_gen_stall_reserve extends fy_test_reserve;
       figure(Name, $sformatf(
              "R: AR handshake with %0d of the 31 writes not yet written at the PHY, W1 written %s, R %s",
              read_txn.addr_done ? unwritten_at(w_blocks, read_txn.t_addr) : Writes,
-             w1_wr < 0 ? "never" : $sformatf(
+             w1_wr < 0 ? "never" : w1_wr < longint'(read_txn.t_addr) ? $sformatf(
+             "%0.0f cycles before the AR of R", cycles_of(read_txn.t_addr - time'(w1_wr))) :
+             $sformatf(
              "%0.0f cycles after the AR of R", cycles_of(time'(w1_wr) - read_txn.t_addr)),
              read_state(read_txn)));
     end
