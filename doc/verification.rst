@@ -1111,9 +1111,10 @@ reduced sizes checks them.
        brought it to ``MAX_READS``
 
 The count of runs behind reads over the whole of ``random`` does not show a
-drain. Runs of eight occur at the reset watermarks as well, where the queue
-never reaches ``WR_HIGH`` (see the results below), because reads that wait
-in their port leave the queue to the writes.
+drain. Runs of that length (8 on P4 and 5 on P3RT at 16 entries) occur at
+the reset watermarks as well, where the queue never reaches ``WR_HIGH`` (see
+the results below), because reads that wait in their port leave the queue
+to the writes.
 
 Memory and run time
 -------------------
@@ -1184,20 +1185,30 @@ and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
 sample even there.
 
 The netlists are not of the final RTL of this release (see above), and the
-runs do not start from random initial values.
+runs do not start from random initial values. Both netlists predate the
+P3RT reserve floor, so the P3RT netlist runs had ``RT_RESERVE`` 0 and the
+watermarks scaled from the P4 reset values (11 and 3). They have not been
+run again.
 
 The runs below are of ``random`` on the RTL at ``GLS_SIZES``
 (``make gls-rtl``, and ``make gls-rtl-<variant>-random-2
 GLS_TESTS=random:2`` for seed 2). Every run passed, with every R beat
 compared. The probe rows are the same seeds run with ``+reset_watermarks``,
-where the drain phase must fail and did.
+where the drain phase must fail and did. The scaled watermarks are
+``WR_HIGH`` 11 and ``WR_LOW`` 3 on P4, and 8 and 3 on P3RT with
+``RT_RESERVE`` 5, so the drain phase writes 12 blocks on P4 and 9 on P3RT,
+and a run counts from 8 WRs on P4 and from 5 on P3RT. The P3RT rows are of
+the RTL with the reserve floor. The P4 rows are older, and the P4 bench has
+not changed since.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Drain phase: longest WR run behind reads (WR while a read waited, of 12)
-     - Whole run: WR, WR while a read waited, runs of 8 behind reads, channel 0 / 1
+     - Drain phase: longest WR run behind reads (WR while a read waited, of
+       ``WR_HIGH`` + 1)
+     - Whole run: WR, WR while a read waited, runs of ``WR_HIGH - WR_LOW``
+       behind reads, channel 0 / 1
      - Peak reads per port, ARs at the limit of 16
    * - P4 seed 1
      - 8 (10)
@@ -1208,26 +1219,27 @@ where the drain phase must fail and did.
      - 12,716, 10,464, 645 / 13,612, 11,328, 740
      - 16 on every port, 4, 3, 4, 3
    * - P3RT seed 1
-     - 9 (12)
-     - 7,731, 5,683, 371 / 7,899, 5,851, 400
-     - 16 on every port, 3, 3, 6
+     - 7 (9)
+     - 7,513, 5,465, 633 / 7,757, 5,709, 721
+     - 16 on every port, 4, 3, 3
    * - P3RT seed 2
-     - 10 (12)
-     - 6,915, 4,867, 312 / 7,431, 5,383, 364
-     - 16 on every port, 5, 6, 7
+     - 6 (8)
+     - 7,346, 5,297, 659 / 7,496, 5,448, 689
+     - 16 on every port, 4, 2, 1
    * - P4 seeds 1 and 2, ``+reset_watermarks``
      - 3 (8) and 4 (6), failed as required
      - runs of 8: 525 / 612 and 496 / 568
      - not compared
    * - P3RT seeds 1 and 2, ``+reset_watermarks``
-     - 3 (8) and 5 (8), failed as required
-     - runs of 8: 148 / 167 and 181 / 151
+     - 3 (9) and 3 (9), failed as required
+     - runs of 5: 513 / 507 and 465 / 460
      - not compared
 
-Seed 1 took 74 s on either variant. At full sizes ``random`` passed seeds 1
-to 4 on both variants (``make top-random``, ``make top-p3rt-random``). Its
-drain phase gave a run of 26 WRs in every one of those runs, where
-``WR_HIGH - WR_LOW`` is 24, and every port reached 64 reads, neither of which
-is checked at full sizes. The limit check of the scoreboard found
+Seed 1 took 74 s on P4, and each P3RT run 12 s. At full sizes ``random`` passed seeds 1
+to 4 on both variants (``make top-random``, ``make top-p3rt-random``), and
+every port reached 64 reads. On P4 its drain phase gave a run of 26 WRs in
+every run, where ``WR_HIGH - WR_LOW`` is 24. At the P3RT reset watermarks,
+where ``WR_HIGH - WR_LOW`` is 16, it gave runs of 18, 18, 17 and 18 WRs on
+seeds 1 to 4. Neither figure is checked at full sizes. The limit check of the scoreboard found
 no port above 16 reads in these runs. It has not been shown to fail, because
 that needs a design that accepts a seventeenth read.
