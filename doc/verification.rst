@@ -229,7 +229,12 @@ Errors and refused commands
    * - APB errors: a ``WATERMARK`` or ``PAGE`` write outside the watermark
        rule, with every byte-strobe case
      - regs lines and branches
-     - ``unit-regs``
+     - ``unit-regs``, ``top-reg-map``, ``top-drain-regs``
+   * - APB errors: on P3RT, a ``WATERMARK`` or ``PAGE`` write that leaves
+       ``RT_RESERVE`` below 16, whole or through the byte strobe, and
+       ``RT_RESERVE`` 17 with ``WR_HIGH`` 32
+     - regs lines and branches
+     - ``top-p3rt-reg-map``, ``top-p3rt-drain-regs``
    * - APB errors: a ``CTRL`` write with BOOT_SP 3, whole or in byte 1 alone
      - regs lines and branches, ``a_refused_ctrl_kept``
      - ``unit-regs`` (``test_boot_sp_rule``), ``top-reg-map``,
@@ -1053,12 +1058,17 @@ so there the two values reach the testbench alone. The bench then differs
 from the full-size one as follows:
 
 - After initialization and before ``CTRL.ADMIT_EN`` is set, it writes
-  ``WATERMARK`` with the reset watermarks scaled to the queue depth and
-  rounded, so ``WR_HIGH`` is 11 and ``WR_LOW`` 3 for 16 entries. ``DRAIN_MIN``
-  is their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
+  ``WATERMARK`` with the reset watermarks of the variant scaled to the queue
+  depth and rounded. For 16 entries ``WR_HIGH`` is 11 and ``WR_LOW`` 3 on P4
+  (from 32 and 8), and 8 and 3 on P3RT (from 24 and 8). ``DRAIN_MIN`` is
+  their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
   of 64. The write must pass without ``PSLVERR`` and read back unchanged.
-  ``PAGE.RT_RESERVE`` stays at 0, because neither ``smoke`` nor ``random``
-  sets it. With ``+reset_watermarks`` the bench leaves the reset values.
+  ``PAGE.RT_RESERVE`` keeps its reset value, 0 on P4 and a third of the queue
+  on P3RT (5 for 16 entries), which the bench reads and checks before the
+  write, and neither ``smoke`` nor ``random`` changes it. The scaled
+  ``WR_HIGH`` stays within 48 less that value, so the write keeps to the
+  watermark rule. With ``+reset_watermarks`` the bench leaves the reset
+  values.
 - The scoreboard fails an AR handshake on a port that already has
   ``MAX_READS`` reads outstanding, counted from the AR handshake to the
   handshake of the last R beat. A last R beat and an AR in the same edge
@@ -1101,9 +1111,10 @@ reduced sizes checks them.
        brought it to ``MAX_READS``
 
 The count of runs behind reads over the whole of ``random`` does not show a
-drain. Runs of eight occur at the reset watermarks as well, where the queue
-never reaches ``WR_HIGH`` (see the results below), because reads that wait
-in their port leave the queue to the writes.
+drain. Runs of that length (8 on P4 and 5 on P3RT at 16 entries) occur at
+the reset watermarks as well, where the queue never reaches ``WR_HIGH`` (see
+the results below), because reads that wait in their port leave the queue
+to the writes.
 
 Memory and run time
 -------------------
@@ -1174,20 +1185,30 @@ and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
 sample even there.
 
 The netlists are not of the final RTL of this release (see above), and the
-runs do not start from random initial values.
+runs do not start from random initial values. Both netlists predate the
+P3RT reserve floor, so the P3RT netlist runs had ``RT_RESERVE`` 0 and the
+watermarks scaled from the P4 reset values (11 and 3). They have not been
+run again.
 
 The runs below are of ``random`` on the RTL at ``GLS_SIZES``
 (``make gls-rtl``, and ``make gls-rtl-<variant>-random-2
 GLS_TESTS=random:2`` for seed 2). Every run passed, with every R beat
 compared. The probe rows are the same seeds run with ``+reset_watermarks``,
-where the drain phase must fail and did.
+where the drain phase must fail and did. The scaled watermarks are
+``WR_HIGH`` 11 and ``WR_LOW`` 3 on P4, and 8 and 3 on P3RT with
+``RT_RESERVE`` 5, so the drain phase writes 12 blocks on P4 and 9 on P3RT,
+and a run counts from 8 WRs on P4 and from 5 on P3RT. The P3RT rows are of
+the RTL with the reserve floor. The P4 rows are older, and the P4 bench has
+not changed since.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Drain phase: longest WR run behind reads (WR while a read waited, of 12)
-     - Whole run: WR, WR while a read waited, runs of 8 behind reads, channel 0 / 1
+     - Drain phase: longest WR run behind reads (WR while a read waited, of
+       ``WR_HIGH`` + 1)
+     - Whole run: WR, WR while a read waited, runs of ``WR_HIGH - WR_LOW``
+       behind reads, channel 0 / 1
      - Peak reads per port, ARs at the limit of 16
    * - P4 seed 1
      - 8 (10)
@@ -1198,26 +1219,27 @@ where the drain phase must fail and did.
      - 12,716, 10,464, 645 / 13,612, 11,328, 740
      - 16 on every port, 4, 3, 4, 3
    * - P3RT seed 1
-     - 9 (12)
-     - 7,731, 5,683, 371 / 7,899, 5,851, 400
-     - 16 on every port, 3, 3, 6
+     - 7 (9)
+     - 7,513, 5,465, 633 / 7,757, 5,709, 721
+     - 16 on every port, 4, 3, 3
    * - P3RT seed 2
-     - 10 (12)
-     - 6,915, 4,867, 312 / 7,431, 5,383, 364
-     - 16 on every port, 5, 6, 7
+     - 6 (8)
+     - 7,346, 5,297, 659 / 7,496, 5,448, 689
+     - 16 on every port, 4, 2, 1
    * - P4 seeds 1 and 2, ``+reset_watermarks``
      - 3 (8) and 4 (6), failed as required
      - runs of 8: 525 / 612 and 496 / 568
      - not compared
    * - P3RT seeds 1 and 2, ``+reset_watermarks``
-     - 3 (8) and 5 (8), failed as required
-     - runs of 8: 148 / 167 and 181 / 151
+     - 3 (9) and 3 (9), failed as required
+     - runs of 5: 513 / 507 and 465 / 460
      - not compared
 
-Seed 1 took 74 s on either variant. At full sizes ``random`` passed seeds 1
-to 4 on both variants (``make top-random``, ``make top-p3rt-random``). Its
-drain phase gave a run of 26 WRs in every one of those runs, where
-``WR_HIGH - WR_LOW`` is 24, and every port reached 64 reads, neither of which
-is checked at full sizes. The limit check of the scoreboard found
+Seed 1 took 74 s on P4, and each P3RT run 12 s. At full sizes ``random`` passed seeds 1
+to 4 on both variants (``make top-random``, ``make top-p3rt-random``), and
+every port reached 64 reads. On P4 its drain phase gave a run of 26 WRs in
+every run, where ``WR_HIGH - WR_LOW`` is 24. At the P3RT reset watermarks,
+where ``WR_HIGH - WR_LOW`` is 16, it gave runs of 18, 18, 17 and 18 WRs on
+seeds 1 to 4. Neither figure is checked at full sizes. The limit check of the scoreboard found
 no port above 16 reads in these runs. It has not been shown to fail, because
 that needs a design that accepts a seventeenth read.
