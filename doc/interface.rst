@@ -896,11 +896,21 @@ writes have been issued in the drain or the drain has lasted
 ``DRAIN_CYCLES`` cycles, whichever comes first. At the reset values
 ``DRAIN_MIN`` equals ``WR_HIGH - WR_LOW``, so urgent reads end a drain only
 through the cycle limit, which bounds their wait, while a writer that
-saturates the queue still moves its whole span per drain. Within a drain only writes
-take column commands, and a row is opened for a forcing read only in a bank
-that holds no write free to issue. After a drain that urgent reads ended, the
-channel serves reads until every read that was urgent at the turn has been
-issued, and only then can the next drain start.
+saturates the queue still moves its whole span per drain. Within a drain
+only writes take column commands, and a row is opened for a forcing read only
+in a bank that holds no write free to issue. After a drain that urgent reads
+ended, the channel serves reads until every read that was urgent at the turn
+has been issued, and only then can the next drain start.
+
+On P3RT, requests of the real-time port that still wait for an entry or for
+their admission at the turn are not yet queued. If the port offers a request
+within budget for the channel at the turn or in the cycle before it, no
+drain starts while it keeps offering one, and every read that becomes urgent
+in that time counts as urgent at the turn. A single cycle without an offer
+does not end this. It ends at the latest ``DRAIN_CYCLES`` cycles after the
+turn, so a real-time port at a high rate holds the next drain back by at
+most ``DRAIN_CYCLES`` cycles plus the time to issue the reads counted by
+then.
 
 A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
 cycles turns the channel to writes until one write is issued or a row opened

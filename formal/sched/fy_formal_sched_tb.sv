@@ -22,6 +22,7 @@ module fy_formal_sched_tb;
   queue_entry_t [      DEPTH-1:0]            entry;
   logic         [      DEPTH-1:0][DEPTH-1:0] older;
   logic         [  QUEUE_IDX_W:0]            write_count;
+  logic                                      rt_wait;
   logic                                      ref_pending;
   logic                                      ref_urgent;
   logic                                      ref_pullin;
@@ -49,6 +50,7 @@ module fy_formal_sched_tb;
       .entry_i      (entry),
       .older_i      (older),
       .write_count_i(write_count),
+      .rt_wait_i    (rt_wait),
       .ref_pending_i(ref_pending),
       .ref_urgent_i (ref_urgent),
       .ref_pullin_i (ref_pullin),
@@ -179,6 +181,7 @@ module fy_formal_sched_tb;
         ref_bank    <= BANK_W'($urandom_range(0, 1));
       end
       ref_all <= ($urandom_range(0, 999) < 3) || (ref_all && ($urandom_range(0, 99) < 95));
+      rt_wait <= ($urandom_range(0, 99) < 5) || (rt_wait && ($urandom_range(0, 99) < 90));
       hold    <= ($urandom_range(0, 999) < 4) || (hold && ($urandom_range(0, 99) < 97));
       ref_hold <= ($urandom_range(0, 999) < 4) || (ref_hold && ($urandom_range(0, 99) < 97));
 
@@ -278,6 +281,7 @@ module fy_formal_sched_tb;
     ref_pullin  = 1'b0;
     ref_bank    = '0;
     ref_all     = 1'b0;
+    rt_wait     = 1'b0;
     hold        = 1'b0;
     ref_hold    = 1'b0;
     inj_valid   = 1'b0;

@@ -142,6 +142,7 @@ module fy_lpddrc
   logic         [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t     [NUM_CHANNELS-1:0]                   adm;
   logic         [NUM_CHANNELS-1:0]                   adm_in_budget;
+  logic         [NUM_CHANNELS-1:0]                   rt_wait;
   logic         [NUM_CHANNELS-1:0]                   inj_valid;
   phy_cmd_t     [NUM_CHANNELS-1:0]                   inj_cmd;
   logic         [NUM_CHANNELS-1:0]                   inj_ready;
@@ -266,7 +267,8 @@ module fy_lpddrc
       .spare_rt_i     (spare_rt),
       .adm_valid_o    (adm_valid),
       .adm_o          (adm),
-      .adm_in_budget_o(adm_in_budget)
+      .adm_in_budget_o(adm_in_budget),
+      .rt_wait_o      (rt_wait)
   );
 
   // CHANNELS
@@ -347,6 +349,7 @@ module fy_lpddrc
         .entry_i       (entry),
         .older_i       (older),
         .write_count_i (write_count),
+        .rt_wait_i     (rt_wait[c]),
         .col_valid_o   (col_valid),
         .col_idx_o     (col_idx),
         .wdb_rd_en_o   (wdb_rd_en),

@@ -22,7 +22,8 @@ module fy_qos
     input logic [NUM_CHANNELS-1:0] spare_rt_i,
     output logic [NUM_CHANNELS-1:0] adm_valid_o,
     output mem_req_t [NUM_CHANNELS-1:0] adm_o,
-    output logic [NUM_CHANNELS-1:0] adm_in_budget_o
+    output logic [NUM_CHANNELS-1:0] adm_in_budget_o,
+    output logic [NUM_CHANNELS-1:0] rt_wait_o  // real-time port offers a request within budget
 );
 
   `include "fy_assert.svh"
@@ -124,6 +125,15 @@ module fy_qos
   end
 
   assign req_ready_o = grant;
+
+  // REAL-TIME REQUESTS WITHIN BUDGET
+  if (RT_PORT < NUM_PORTS) begin : g_rt_wait
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
+      assign rt_wait_o[c] = req_valid_i[RT_PORT][c] && in_budget[RT_PORT];
+    end
+  end else begin : g_no_rt_wait
+    assign rt_wait_o = '0;
+  end
 
   // ASSERTIONS
   `FY_ASSERT(a_closed_no_grant, !open |-> grant == '0, clk_i, rst_ni)

@@ -17,6 +17,7 @@ module fy_sched
     input  queue_entry_t [      DEPTH-1:0]            entry_i,
     input  logic         [      DEPTH-1:0][DEPTH-1:0] older_i,
     input  logic         [  QUEUE_IDX_W:0]            write_count_i,
+    input  logic                                      rt_wait_i,       // real-time port asks
     output logic                                      col_valid_o,
     output logic         [QUEUE_IDX_W-1:0]            col_idx_o,
     output logic                                      wdb_rd_en_o,
@@ -69,6 +70,7 @@ module fy_sched
   logic                                      dir_write;
   logic                                      dir_drain;
   logic                                      dir_turn;
+  logic                                      dir_join;
   logic           [    DEPTH-1:0]            owner_q;
   logic           [NUM_BANKS-1:0]            owned_q;
 
@@ -83,6 +85,7 @@ module fy_sched
       .dir_write_i    (dir_write),
       .drain_i        (dir_drain),
       .turn_i         (dir_turn),
+      .join_i         (dir_join),
       .cand_o         (cand),
       .first_o        (first),
       .second_o       (second),
@@ -118,9 +121,11 @@ module fy_sched
       .write_count_i (write_count_i),
       .sum_i         (dir_sum),
       .wr_issued_i   (wdb_rd_en_o),
+      .rt_wait_i     (rt_wait_i),
       .write_o       (dir_write),
       .drain_o       (dir_drain),
-      .turn_o        (dir_turn)
+      .turn_o        (dir_turn),
+      .join_o        (dir_join)
   );
 
   // REFRESH REQUESTS

@@ -13,9 +13,11 @@ module fy_sched_dir
     input  logic           [  QUEUE_IDX_W:0] write_count_i,
     input  sched_dir_sum_t                   sum_i,
     input  logic                             wr_issued_i,
+    input  logic                             rt_wait_i,       // real-time port within budget asks
     output logic                             write_o,
     output logic                             drain_o,
-    output logic                             turn_o
+    output logic                             turn_o,
+    output logic                             join_o           // urgent reads join the turn reads
 );
 
   `include "fy_assert.svh"
@@ -63,23 +65,42 @@ module fy_sched_dir
   // A drain starts at the high watermark whatever the reads need, and urgent
   // reads can end it only once it has issued the minimum of writes or run
   // the cycle limit. The low watermark ends it only below the high one, or a
-  // drain would restart every other cycle and never reach its limits. The reads that were urgent at such a turn are then served
-  // before the next drain, or a queue held at the high watermark would drain
-  // forever.
+  // drain would restart every other cycle and never reach its limits. The
+  // reads that were urgent at such a turn are then served before the next
+  // drain, or a queue held at the high watermark would drain forever.
   logic                   drain_q;
   logic [QUEUE_IDX_W-1:0] drain_writes_q;
   logic [            7:0] drain_age_q;
   logic                   window_q;
   logic                   window_new_q;
   logic                   window;
+  logic                   held;
   logic                   drain_start;
   logic                   drain_done;
   logic                   drain_turn;
   logic                   drain_stop;
 
-  // The turn reads reach the summary two cycles after the turn.
+  // REAL-TIME REQUESTS AT THE TURN
+  // Requests that the real-time port still offers at the turn wait for an
+  // entry or for their admission, so they are not among the turn reads. A
+  // note taken at the turn holds the next drain while the port keeps
+  // offering requests within budget, and the reads that become urgent
+  // meanwhile join the turn reads. The drain age restarts at the turn and
+  // ends the note at the cycle limit, so a port at a high rate cannot hold
+  // the writes back. The offer counts one cycle longer because an admission
+  // reaches the queue two cycles after its grant.
+  logic                   note_q;
+  logic                   note_last_q;
+  logic                   rt_wait_q;
+  logic                   note_end;
+
+  assign note_end    = !(rt_wait_i || rt_wait_q) || (drain_age_q >= drain_cycles_i);
+
+  // The turn reads reach the summary two cycles after the turn, and reads
+  // joined in the last cycle of the note one cycle after it.
   assign window      = window_q && (window_new_q || sum_i.turn_reads_left);
-  assign drain_start = !drain_q && !window && above_high && sum_i.write_eligible;
+  assign held        = window || note_q || note_last_q;
+  assign drain_start = !drain_q && !held && above_high && sum_i.write_eligible;
   assign drain_done  = (drain_writes_q >= drain_min_i) || (drain_age_q >= drain_cycles_i);
   assign drain_turn  = drain_q && sum_i.write_eligible && sum_i.urgent_read && drain_done;
   assign drain_stop  = drain_q && (!sum_i.write_eligible || drain_turn || (at_low && !above_high));
@@ -91,11 +112,17 @@ module fy_sched_dir
       drain_age_q    <= '0;
       window_q       <= 1'b0;
       window_new_q   <= 1'b0;
+      note_q         <= 1'b0;
+      note_last_q    <= 1'b0;
+      rt_wait_q      <= 1'b0;
     end else begin
       if (drain_start) begin
         drain_q        <= 1'b1;
         drain_writes_q <= '0;
         drain_age_q    <= 8'd1;
+      end else if (drain_turn) begin
+        drain_q     <= 1'b0;
+        drain_age_q <= 8'd1;
       end else if (drain_stop) begin
         drain_q <= 1'b0;
       end else if (drain_q) begin
@@ -105,13 +132,23 @@ module fy_sched_dir
         if (drain_age_q != '1) begin
           drain_age_q <= drain_age_q + 1'b1;
         end
+      end else if (note_q && (drain_age_q != '1)) begin
+        drain_age_q <= drain_age_q + 1'b1;
       end
 
       window_new_q <= drain_turn;
       if (drain_turn) begin
         window_q <= 1'b1;
-      end else if (!window) begin
+      end else if (!held) begin
         window_q <= 1'b0;
+      end
+
+      rt_wait_q   <= rt_wait_i;
+      note_last_q <= note_q;
+      if (drain_turn) begin
+        note_q <= rt_wait_i || rt_wait_q;
+      end else if (note_end) begin
+        note_q <= 1'b0;
       end
     end
   end
@@ -164,6 +201,7 @@ module fy_sched_dir
   assign write_o = write_q;
   assign drain_o = drain_q;
   assign turn_o  = drain_turn;
+  assign join_o  = note_q;
 
   // ASSERTIONS
   `FY_ASSERT(a_enter_write_with_write, !write_q && !sum_i.write_eligible |=> !write_q, clk_i,
@@ -177,6 +215,9 @@ module fy_sched_dir
              drain_q && sum_i.urgent_read && (drain_age_q >= drain_cycles_i) |=> !drain_q, clk_i,
              rst_ni)
   `FY_ASSERT(a_turn_reads, drain_turn |=> !write_q, clk_i, rst_ni)
+  `FY_ASSERT(a_note_from_turn, !note_q ##1 note_q |-> $past(drain_turn), clk_i, rst_ni)
+  `FY_ASSERT(a_note_bounded, note_q && (drain_age_q >= drain_cycles_i) |=> !note_q, clk_i, rst_ni)
+  `FY_ASSERT(a_no_drain_in_note, note_q |-> !drain_q, clk_i, rst_ni)
   `FY_COVER(c_owner_turn, (write_q != sum_i.owner_write) && owner_waits, clk_i, rst_ni)
   `FY_COVER(c_write_phase, !write_q ##1 write_q, clk_i, rst_ni)
   `FY_COVER(c_read_phase, write_q ##1 !write_q, clk_i, rst_ni)
@@ -187,5 +228,10 @@ module fy_sched_dir
   `FY_COVER(c_drain_turn_writes, drain_turn && (drain_writes_q >= drain_min_i), clk_i, rst_ni)
   `FY_COVER(c_drain_turn_cycles, drain_turn && (drain_writes_q < drain_min_i), clk_i, rst_ni)
   `FY_COVER(c_drain_from_owner, drain_start && sum_i.owner_read, clk_i, rst_ni)
+  `FY_COVER(c_note_at_turn, drain_turn && (rt_wait_i || rt_wait_q), clk_i, rst_ni)
+  `FY_COVER(c_note_end_limit,
+            note_q && (rt_wait_i || rt_wait_q) && (drain_age_q >= drain_cycles_i), clk_i, rst_ni)
+  `FY_COVER(c_note_holds_drain, note_q && !window && above_high && sum_i.write_eligible, clk_i,
+            rst_ni)
 
 endmodule

@@ -16,6 +16,7 @@ module fy_sched_stage1
     input  logic                                      dir_write_i,
     input  logic                                      drain_i,
     input  logic                                      turn_i,
+    input  logic                                      join_i,
     output sched_cand_t    [NUM_BANKS-1:0]            cand_o,
     output logic           [    DEPTH-1:0]            first_o,
     output logic           [    DEPTH-1:0]            second_o,
@@ -290,8 +291,12 @@ module fy_sched_stage1
   sched_dir_sum_t dir_sum_d;
 
   // Reads urgent at a drain's turn are marked, and the mark clears as each
-  // one issues.
+  // one issues. While the real-time note of the turn holds, reads that
+  // become urgent are marked as well.
   logic [DEPTH-1:0] turn_reads_q;
+  logic [DEPTH-1:0] turn_join;
+
+  assign turn_join = join_i ? read_ready & urgent_entry : '0;
 
   always_comb begin
     dir_sum_d                     = '0;
@@ -333,7 +338,7 @@ module fy_sched_stage1
       if (turn_i) begin
         turn_reads_q <= read_ready & urgent_entry;
       end else begin
-        turn_reads_q <= turn_reads_q & read_waiting;
+        turn_reads_q <= (turn_reads_q | turn_join) & read_waiting;
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         write_bank_q[b] <= |(pending & write & in_bank[b]);
@@ -371,5 +376,6 @@ module fy_sched_stage1
   `FY_ASSERT(a_turn_reads_are_reads, (turn_reads_q & valid & write) == '0, clk_i, rst_ni)
   `FY_ASSERT(a_held_only_in_drain, !drain_i |-> (drain_held == '0), clk_i, rst_ni)
   `FY_COVER(c_drain_held_read, (drain_held & urgent_entry & pending) != '0, clk_i, rst_ni)
+  `FY_COVER(c_turn_read_joined, (turn_join & ~turn_reads_q) != '0, clk_i, rst_ni)
 
 endmodule

@@ -45,6 +45,7 @@ module tb_fy_qos;
   logic      [NUM_CHANNELS-1:0]                   adm_valid;
   mem_req_t  [NUM_CHANNELS-1:0]                   adm;
   logic      [NUM_CHANNELS-1:0]                   adm_in_budget;
+  logic      [NUM_CHANNELS-1:0]                   rt_wait;
 
   fy_qos #(
       .NUM_PORTS(NUM_PORTS),
@@ -64,7 +65,8 @@ module tb_fy_qos;
       .spare_rt_i     (spare_rt),
       .adm_valid_o    (adm_valid),
       .adm_o          (adm),
-      .adm_in_budget_o(adm_in_budget)
+      .adm_in_budget_o(adm_in_budget),
+      .rt_wait_o      (rt_wait)
   );
 
   // BUCKET LEVELS
@@ -250,6 +252,13 @@ module tb_fy_qos;
       // port plays no part in admission.
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (req_valid[p][c] && in_budget[p]) budget_waiting = 1'b1;
+      end
+
+      // The scheduler is told when the real-time port offers a request
+      // within budget, granted or not.
+      if (rt_wait[c] !== ((RT_PORT < NUM_PORTS) && req_valid[RtIndex][c] && in_budget[RtIndex]))
+          begin
+        error($sformatf("channel %0d real-time wait flag %b", c, rt_wait[c]));
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         int unsigned cls;

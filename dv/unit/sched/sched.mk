@@ -42,8 +42,12 @@ lint-sched:
 # writes before urgent reads to the same banks go, and drain_d3 unless the
 # cycle limit ends a drain of row misses to one bank. The three drain tests
 # also fail when a WR is picked while a read urgent at the last turn still
-# waits. refhold fails on a REFpb or REFab in the refresh hold below the
-# postpone limit, and on any missing round.
+# waits. drain_rt fails when a drain starts while a read of its emulated
+# real-time port waits that was queued at the last turn, or admitted after
+# it while the port kept asking within the drain cycle limit, and when a
+# port that never runs out holds the next drain more than 48 cycles past the
+# cycle limit from a turn. refhold fails on a REFpb or REFab in the refresh
+# hold below the postpone limit, and on any missing round.
 # The optional fourth argument tells runs of one test and seed apart.
 define unit_sched_run
 	log=$(UNIT_SCHED_DIR)/$(1)_seed$(2)$(4).log; \
@@ -75,4 +79,5 @@ unit-sched: $(UNIT_SCHED_BIN)
 	@set -e; $(call unit_sched_run,drain_d1,1,+cycles=3000)
 	@set -e; $(call unit_sched_run,drain_d2,1,+cycles=6000)
 	@set -e; $(call unit_sched_run,drain_d3,1,+cycles=3000)
+	@set -e; $(call unit_sched_run,drain_rt,1,+cycles=6000)
 	@set -e; $(call unit_sched_run,refhold,1,+cycles=20000)

@@ -23,6 +23,7 @@ module tb_fy_sched;
   queue_entry_t [      DEPTH-1:0]            entry;
   logic         [      DEPTH-1:0][DEPTH-1:0] older;
   logic         [  QUEUE_IDX_W:0]            write_count;
+  logic                                      rt_wait;
   logic                                      col_valid;
   logic         [QUEUE_IDX_W-1:0]            col_idx;
   logic                                      wdb_rd_en;
@@ -63,6 +64,7 @@ module tb_fy_sched;
       .entry_i       (entry),
       .older_i       (older),
       .write_count_i (write_count),
+      .rt_wait_i     (rt_wait),
       .col_valid_o   (col_valid),
       .col_idx_o     (col_idx),
       .wdb_rd_en_o   (wdb_rd_en),
@@ -1543,6 +1545,197 @@ module tb_fy_sched;
   endtask
 
   // ---------------------------------------------------------------------------
+  // REAL-TIME READS BEYOND THE QUEUE SPACE
+  // Writes to rows of one bank keep the queue at the high watermark, so the
+  // channel drains until urgent reads end a drain at the cycle limit. A
+  // real-time port is emulated with at most RT_HELD reads in the queue, and
+  // the rest of its burst waits outside with rt_wait raised. Every read of
+  // the port that is queued at a turn, or admitted after it while the port
+  // kept asking and within RT_MARGIN cycles short of the drain cycle limit,
+  // must be issued before the next drain starts. The drain flag and the turn
+  // are read inside the scheduler. In the streaming phase the port never
+  // runs out of requests, and the next drain must still start within
+  // RT_DRAIN_LAG cycles past the cycle limit from each turn.
+  localparam int unsigned RT_HELD = 4;
+  localparam int unsigned RT_BURST = 12;
+  localparam int unsigned RT_ROUNDS = 6;
+  localparam int unsigned RT_PORT_ID = 2;
+  localparam int unsigned RT_MARGIN = 4;  // turn-to-entry lag of the scheduler, with slack
+  localparam int unsigned RT_DRAIN_LAG = 48;
+  localparam int unsigned RT_STREAM_CYCLES = 2000;
+  localparam int unsigned RT_WRITE_BANK = 2;
+
+  bit          rt_active;  // writer and port running
+  bit          rt_stream;  // the port never runs out
+  int unsigned rt_backlog;  // requests not yet offered to the queue
+  int unsigned rt_serial;
+  longint      rt_turn;
+  bit          rt_asking;  // the port has asked since the last turn, one idle cycle allowed
+  bit          rt_idle_last;
+  bit          rt_drain_last;
+  bit          rt_joined;  // a read admitted after the last turn is owed
+  queued_t     rt_owed                                                                      [$];
+  int unsigned rt_joined_drains;  // drains after a turn that reads joined
+  int unsigned rt_stream_turns;
+  longint      rt_gap_worst;  // turn to next drain start
+
+  function automatic void rt_clear();
+    rt_active        = 1'b0;
+    rt_stream        = 1'b0;
+    rt_backlog       = 0;
+    rt_serial        = 0;
+    rt_turn          = NEVER;
+    rt_asking        = 1'b0;
+    rt_idle_last     = 1'b1;
+    rt_drain_last    = 1'b0;
+    rt_joined        = 1'b0;
+    rt_joined_drains = 0;
+    rt_stream_turns  = 0;
+    rt_gap_worst     = 0;
+    rt_owed.delete();
+  endfunction
+
+  function automatic int unsigned rt_offered();
+    int unsigned count;
+    count = 0;
+    foreach (pending_requests[k]) count += (pending_requests[k].port == RT_PORT_ID);
+    return count;
+  endfunction
+
+  function automatic bit rt_waits();
+    return rt_stream || rt_backlog != 0 || rt_offered() != 0;
+  endfunction
+
+  // Called before the queue step, like drain_watch.
+  function automatic void rt_watch();
+    if (test_name != "drain_rt") return;
+
+    if (u_dut.dir_turn) begin
+      rt_turn   = cycle;
+      rt_asking = rt_wait;
+      rt_joined = 1'b0;
+      rt_owed.delete();
+      for (int i = 0; i < DEPTH; i++) begin
+        if (q_valid[i] && !q_write[i] && !q_issued[i] && q_port[i] == RT_PORT_ID) begin
+          rt_owed.push_back('{idx: i, stamp: q_stamp[i]});
+        end
+      end
+    end else begin
+      if (!rt_wait && rt_idle_last) rt_asking = 1'b0;
+      // Admitted at the last step, seen by the scheduler in this cycle
+      foreach (admitted_last[k]) begin
+        int i;
+        i = admitted_last[k].idx;
+        if (rt_asking && q_valid[i] && q_stamp[i] == admitted_last[k].stamp &&
+            !q_write[i] && q_port[i] == RT_PORT_ID &&
+            cycle + RT_MARGIN <= rt_turn + longint'(cfg.drain_cycles)) begin
+          rt_owed.push_back('{idx: i, stamp: q_stamp[i]});
+          rt_joined = 1'b1;
+        end
+      end
+    end
+    rt_idle_last = !rt_wait;
+
+    if (u_dut.dir_drain && !rt_drain_last && rt_turn != NEVER) begin
+      foreach (rt_owed[k]) begin
+        int i;
+        i = rt_owed[k].idx;
+        if (q_valid[i] && q_stamp[i] == rt_owed[k].stamp && !q_issued[i]) begin
+          fail($sformatf(
+               "drain started %0d cycles after the turn while real-time entry %0d still waits",
+               cycle - rt_turn,
+               i
+               ));
+        end
+      end
+      if (rt_joined && !rt_stream) rt_joined_drains++;
+      if (rt_stream) begin
+        rt_stream_turns++;
+        if (cycle - rt_turn > rt_gap_worst) rt_gap_worst = cycle - rt_turn;
+      end
+      rt_owed.delete();
+      rt_turn = NEVER;
+    end else if (rt_stream && rt_turn != NEVER &&
+                 cycle - rt_turn > longint'(cfg.drain_cycles) + RT_DRAIN_LAG) begin
+      fail($sformatf(
+           "streaming port held the next drain over %0d cycles after the turn", cycle - rt_turn));
+      rt_turn = NEVER;
+    end
+    rt_drain_last = u_dut.dir_drain;
+  endfunction
+
+  // Keeps the writes at the high watermark and offers the port's reads,
+  // before the queue step of each cycle.
+  function automatic void rt_step();
+    request_t request;
+    int       writes_owed;
+    int       held;
+    if (!rt_active) return;
+    writes_owed = 0;
+    foreach (pending_requests[k]) writes_owed += pending_requests[k].write;
+    if (int'(write_count) + writes_owed < int'(cfg.wr_high) + 2) begin
+      request = '{
+          write: 1'b1,
+          port: 0,
+          addr:
+          bank_address
+          (
+              RT_WRITE_BANK, ROW_W'(16'h0400 + $urandom_range(0, 7)), $urandom_range(0, 63)
+          ),
+          deadline: -1
+      };
+      pending_requests.push_back(request);
+    end
+    held = int'(rt_offered());
+    for (int i = 0; i < DEPTH; i++) held += q_valid[i] && !q_write[i] && q_port[i] == RT_PORT_ID;
+    if (held < RT_HELD && (rt_stream || rt_backlog != 0)) begin
+      int b;
+      b = 3 + 4 * int'(rt_serial % 4);
+      request = '{
+          write: 1'b0,
+          port: RT_PORT_ID,
+          addr: bank_address(b, ROW_W'(16'h0200 + b), int'(rt_serial / 4) % 64),
+          deadline: 0
+      };
+      pending_requests.push_back(request);
+      rt_serial++;
+      if (!rt_stream) rt_backlog--;
+    end
+  endfunction
+
+  function automatic bit rt_queued();
+    for (int i = 0; i < DEPTH; i++) begin
+      if (q_valid[i] && q_port[i] == RT_PORT_ID) return 1'b1;
+    end
+    return rt_offered() != 0;
+  endfunction
+
+  task automatic drain_rt_rounds();
+    longint start;
+    wait (cycle >= 200);
+    rt_active = 1'b1;
+    wait (cycle >= 600);
+    for (int round = 0; round < RT_ROUNDS; round++) begin
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      rt_backlog = RT_BURST;
+      start = cycle;
+      // Polled, because a function in a wait condition is evaluated once
+      while (!((rt_backlog == 0 && !rt_queued()) || cycle > start + watchdog)) @(posedge clk);
+      repeat (200) @(posedge clk);
+    end
+    rt_stream = 1'b1;
+    start = cycle;
+    wait (cycle >= start + RT_STREAM_CYCLES);
+    rt_stream = 1'b0;
+    start = cycle;
+    while (!(!rt_queued() || cycle > start + watchdog)) @(posedge clk);
+    rt_active = 1'b0;
+    $display(
+        "drain_rt: %0d drains in %0d rounds checked reads admitted after their turn, %0d turns while streaming, latest drain %0d cycles after its turn",
+        rt_joined_drains, RT_ROUNDS, rt_stream_turns, rt_gap_worst);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REFRESH AT THE START OF A HOLD
   // A refresh below the postpone limit is raised in the cycle before the
   // refresh hold begins, as fy_refresh does when a switch settles. In the
@@ -1945,6 +2138,7 @@ module tb_fy_sched;
     ref_bank <= BANK_W'(ref_next_bank);
     ref_all <= settle_all;
     hold <= hold_model;
+    rt_wait <= rt_waits();
     inj_valid <= (seq_state == 4);
     inj_cmd <= '{
         cmd: (seq_cmds.size() != 0) ? seq_cmds[0] : CMD_NOP,
@@ -2110,12 +2304,14 @@ module tb_fy_sched;
       rcd_watch();
       c2_watch();
       drain_watch();
+      rt_watch();
       allbank_watch();
       reset_open_watch();
       refhold_check();
       refresh_step();
       refhold_step();
       row_hit_rewrite();
+      rt_step();
       queue_step();
       admitted_last = admitted_now;
       admitted_now.delete();
@@ -2255,6 +2451,14 @@ module tb_fy_sched;
         cfg.wr_high = 6'd16;
         cfg.wr_low = 6'd4;
       end
+      "drain_rt": begin
+        directed = 1'b1;
+        measure_from = 0;
+        cfg.wr_high = 6'd16;
+        cfg.wr_low = 6'd2;
+        cfg.drain_min = 6'd14;
+        cfg.drain_cycles = 8'd64;
+      end
       default: begin
         $fatal(1, "TEST FAILED: unknown test %s", test_name);
       end
@@ -2327,6 +2531,7 @@ module tb_fy_sched;
     c2_read_col = -1;
     c2_rounds_done = 0;
     drain_clear();
+    rt_clear();
     refhold_clear();
     drain_d2_on = 1'b0;
     reset_old_rows = 0;
@@ -2398,6 +2603,7 @@ module tb_fy_sched;
     if (test_name == "drain_d1") drain_d1_rounds();
     if (test_name == "drain_d2") drain_d2_rounds();
     if (test_name == "drain_d3") drain_d3_rounds();
+    if (test_name == "drain_rt") drain_rt_rounds();
 
     wait (cycle >= run_cycles);
 
@@ -2484,6 +2690,11 @@ module tb_fy_sched;
                drain_rounds_done, DRAIN_ROUNDS, drain_turn_checks);
       if (drain_rounds_done != DRAIN_ROUNDS) fail("drain rounds missing");
       if (drain_turn_checks < DRAIN_ROUNDS) fail("a round ended without a turn set checked");
+    end
+    if (test_name == "drain_rt") begin
+      if (rt_joined_drains < RT_ROUNDS)
+        fail("fewer drains than rounds found reads admitted after the turn");
+      if (rt_stream_turns < 10) fail("fewer than 10 turns while streaming");
     end
     if (test_name == "refhold") begin
       $display("hold rounds %0d of %0d, request still owed as the hold ended %0d",
