@@ -284,7 +284,11 @@ Corner cases
    * - Real-time read behind a same-address write of an over-budget port
      - ``fy_lpddrc.c_rt_read_behind_over_budget``,
        ``fy_mapq_urgency.c_urgency_inherited``
-     - ``top-p3rt-rt-behind-write``, ``top-p3rt-rt-inherit``
+     - ``top-p3rt-rt-behind-write``, ``top-p3rt-rt-inherit`` (the write
+       of a port over budget behind twelve older writes to its bank, with
+       about 7 row-miss reads of port 0 left when it is admitted and 12
+       more read after its B, so at least eight reads wait at the
+       real-time AR)
    * - Region violation in mid-burst
      - ``fy_port_burst.c_region_fail_mid_burst``
      - ``unit-port``, ``top-regions-reprog``

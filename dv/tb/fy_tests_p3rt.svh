@@ -1018,24 +1018,30 @@ endclass
 
 // URGENCY PASSED TO THE WRITE THAT BLOCKS A REAL-TIME READ
 // Each case works on one channel. Port 0 first fills 24 blocks in 24 rows of
-// one bank, and once their WRs are out, reads them back. These reads are row
-// misses of one bank, served about one per tRAS plus tRP, so the oldest read
-// of the queue is one of them for some 400 cycles, and the channel stays in
-// the read phase with reads eligible and few writes. Port 1 has QOS_RATE
-// 1/256 token per cycle and QOS_BURST 1, and first writes two blocks on the
-// other channel, so it is over budget for the rest of the case. It then
-// writes twelve blocks in twelve rows of a second bank and the block A in
-// another row of that bank. Case 0 writes A alone, and case 3 writes A
-// twice. Once the B of A is seen, the real-time port reads A.
+// one bank, and once their WRs are out, reads back the first 12. These reads
+// are row misses of one bank, served about one per tRAS plus tRP, so the
+// channel stays in the read phase with reads eligible and few writes. Port 1
+// has QOS_RATE 1/256 token per cycle and QOS_BURST 1, and first writes two
+// blocks on the other channel, so it is over budget for the rest of the case.
+// It then writes twelve blocks in twelve rows of a second bank and the block
+// A in another row of that bank. Case 0 writes A alone, and case 3 writes A
+// twice. Port 1 is admitted only while 29 entries are free (the over-budget
+// margin beyond the real-time reserve of 16), so about 7 reads of port 0 are
+// left when A enters the queue. Once the B of A is seen, port 0 reads the
+// other 12 blocks, which it may queue up to the reserve, and ten cycles after
+// their last AR the real-time port reads A.
 // The read can only pass once A is written, and oldest-first service of the
 // second bank would write A after twelve row misses, so the read meets the
 // limit only when its urgency passes to the write of A. A case counts as
 // reached when, at the AR handshake of the real-time read, the WR of A and
 // of every older write of port 1 is still to come and at least eight reads
-// of port 0 have no RD yet. With +rt_thresh=0 +rt_queue_wait=0 no entry
-// becomes urgent, and every case must fail on its latency.
+// of port 0 have no RD yet. +rt_thresh=0 +rt_queue_wait=0 leave the
+// real-time read urgent, because a read admitted within budget is forcing
+// from its admission, so they do not take away the urgency under test.
 class fy_test_rt_inherit extends fy_test_rt;
   localparam int HotReads = 24;
+  localparam int LateReads = 12;  // read after the B of A
+  localparam int LateWait = 10;  // cycles from their last AR to the real-time AR
   localparam int OlderWrites = 12;
   localparam int MinPendingReads = 8;
   int cases = 4;
@@ -1141,7 +1147,7 @@ class fy_test_rt_inherit extends fy_test_rt;
       reads.delete();
       writes.delete();
 
-      // Rows of one bank filled, then read back by port 0
+      // Rows of one bank filled, then the first half read back by port 0
       for (int j = 0; j < HotReads; j++) begin
         addr = {16'(32'h0400 + 64 * k + j), 2'(hot_bank), 5'($urandom), 1'(channel),
                 2'(hot_group), 1'($urandom), 5'h0};
@@ -1153,7 +1159,7 @@ class fy_test_rt_inherit extends fy_test_rt;
       foreach (writes[j]) env.master[0].wait_done(writes[j]);
       wait_written($sformatf("case %0d fill", k), hot, 40us);
       writes.delete();
-      foreach (hot[j]) begin
+      for (int j = 0; j < HotReads - LateReads; j++) begin
         env.read_block(0, hot[j], txn, AXI_ID_W'(6'h28 + j % 4), 0);
         reads.push_back(txn);
       end
@@ -1183,6 +1189,15 @@ class fy_test_rt_inherit extends fy_test_rt;
       end
       write_txn = writes[$];
       env.master[1].wait_done(write_txn);
+
+      // Rest of the reads of port 0 once A is queued
+      for (int j = HotReads - LateReads; j < HotReads; j++) begin
+        env.read_block(0, hot[j], txn, AXI_ID_W'(6'h28 + j % 4), 0);
+        reads.push_back(txn);
+      end
+      started = $time;
+      while (!reads[$].addr_done && $time - started < 10us) @(negedge env.axi_vif[0].aclk);
+      wait_cycles(LateWait);
 
       // Real-time read of A
       read_txn = rt_read(addr & ~32'hFFF, 1, 6'h2D);
