@@ -101,9 +101,6 @@ KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse
 # Real-time reads beyond the reserve wait for entries through more than one drain, over their
 # latency budget
 KNOWN_FAILS += top-p3rt-rt-two-drains
-# The over-budget margin beyond the real-time reserve leaves too few general entries for the
-# stimulus to reach its cases
-KNOWN_FAILS += top-p3rt-rt-inherit
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
 TEST_JOBS ?= 4
