@@ -3,9 +3,9 @@ module fy_regs
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS      = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W     = 12,
-    parameter int unsigned RT_RESERVE_MIN = 0     // least PAGE.RT_RESERVE, zero without a real-time port
+    parameter int unsigned NUM_PORTS = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W = 12,
+    parameter int unsigned RT_RESERVE_MIN = 0  // least PAGE.RT_RESERVE, 0 without a real-time port
 ) (
     // APB
     input  logic                          pclk_i,

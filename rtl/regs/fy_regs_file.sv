@@ -3,9 +3,9 @@ module fy_regs_file
   import fy_pkg::*;
   import fy_regs_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS      = MAX_PORTS,
-    parameter int unsigned APB_ADDR_W     = 12,
-    parameter int unsigned RT_RESERVE_MIN = 0     // least PAGE.RT_RESERVE, zero without a real-time port
+    parameter int unsigned NUM_PORTS = MAX_PORTS,
+    parameter int unsigned APB_ADDR_W = 12,
+    parameter int unsigned RT_RESERVE_MIN = 0  // least PAGE.RT_RESERVE, 0 without a real-time port
 ) (
     input  logic                          pclk_i,
     input  logic                          rst_ni,
@@ -48,6 +48,14 @@ module fy_regs_file
 
   if (APB_ADDR_W != 12) begin : g_addr_check
     $error("fy_regs_file: the register map needs a 12-bit APB address");
+  end
+
+  // A floor above 48 less the reset WR_HIGH would put the reset state outside
+  // the watermark rule, so the core must not pass one from a larger DEPTH.
+  localparam ctrl_cfg_t CfgReset = ctrl_cfg_reset(RT_RESERVE_MIN);
+
+  if (RT_RESERVE_MIN + int'(CfgReset.wr_high) > QUEUE_DEPTH) begin : g_reserve_check
+    $error("fy_regs_file: RT_RESERVE_MIN leaves no room for the reset WR_HIGH");
   end
 
   // STORAGE
@@ -529,7 +537,7 @@ module fy_regs_file
 
   always_ff @(posedge pclk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q           <= ctrl_cfg_reset(RT_RESERVE_MIN);
+      cfg_q           <= CfgReset;
       port_q          <= {NUM_PORTS{PORT_CFG_RESET}};
       timing_q        <= TIMING_RESET;
       mrw_q           <= '0;

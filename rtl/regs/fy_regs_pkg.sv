@@ -80,8 +80,8 @@ package fy_regs_pkg;
   };
 
   // P3RT keeps at least rt_reserve_min queue entries for its real-time port, so
-  // its reset PAGE.RT_RESERVE is that floor, and its reset watermarks leave
-  // the general ports a third of their entries for reads.
+  // its reset PAGE.RT_RESERVE is that floor. At the floor of 16 its reset
+  // watermarks leave the general ports a quarter of their 32 entries for reads.
   function automatic ctrl_cfg_t ctrl_cfg_reset(int unsigned rt_reserve_min);
     ctrl_cfg_t cfg;
 
