@@ -133,8 +133,9 @@ Units
      - ``unit-qos``, ``unit-mapq`` (``budget``), ``top-p3rt-rt-over-budget``
    * - Watermark and drain register rules (review case D5)
      - regs lines and branches
-     - ``unit-regs``, ``top-drain-regs``, ``top-p3rt-drain-regs``,
-       ``top-stress-watermark``, ``top-p3rt-stress-watermark``
+     - ``unit-regs`` (``test_watermark_rules``), ``top-drain-regs``,
+       ``top-p3rt-drain-regs``, ``top-stress-watermark``,
+       ``top-p3rt-stress-watermark``
    * - Switch or step-down past the settle bound refused, tXSR against
        tREFIpb
      - fsw lines and branches
@@ -196,6 +197,12 @@ Units
      - regs lines and branches
      - ``top-reg-map``, ``top-p3rt-reg-map``, ``top-reg-map-cmd-pending``,
        ``top-p3rt-reg-map-cmd-pending``
+   * - Registers: reset values of WATERMARK and PAGE on P4 and P3RT, over
+       APB and in the cclk copy, and the P3RT floor of 16 on
+       ``PAGE.RT_RESERVE``
+     - regs lines and branches
+     - ``unit-regs`` (``test_reset_values``, ``test_watermark_rules``,
+       ``test_controller_reset_alone``, ``test_apb_reset_closes_admission``)
    * - Registers: per-port byte and latency counters
      - regs and port lines and branches
      - ``unit-port``, ``top-counters``, ``top-p3rt-counters``
@@ -227,9 +234,9 @@ Errors and refused commands
      - regs lines and branches
      - ``unit-regs``, ``top-apb-errors``, ``top-p3rt-apb-errors``
    * - APB errors: a ``WATERMARK`` or ``PAGE`` write outside the watermark
-       rule, with every byte-strobe case
+       rule, with every byte-strobe case, and on P3RT an RT_RESERVE below 16
      - regs lines and branches
-     - ``unit-regs``
+     - ``unit-regs`` (``test_watermark_rules``)
    * - APB errors: a ``CTRL`` write with BOOT_SP 3, whole or in byte 1 alone
      - regs lines and branches, ``a_refused_ctrl_kept``
      - ``unit-regs`` (``test_boot_sp_rule``), ``top-reg-map``,
@@ -392,6 +399,19 @@ the reference's channel taken from bit 9, the ``row[5:4]`` term left out of
 its bank hash, and a device model that also stores every write to column 0
 at column 63 of its row. Seed 1 of ``top-addr-map`` failed on each, with 96
 and 50 blocks away from the reference location and 48 blocks held twice.
+
+``unit-regs`` builds its bench twice. The 4-port build has no reserve
+floor, as on P4, and the 3-port build sets ``RT_RESERVE_MIN`` to 16, as the
+core does on P3RT. The bench writes the reset words and the watermark rule
+of each build from the register table itself, so it does not take them from
+``fy_regs_pkg``. ``test_reset_values`` reads WATERMARK and PAGE field by
+field and checks the cclk copy after its first transfer, and the monitor,
+``test_controller_reset_alone`` and ``test_apb_reset_closes_admission``
+check the cclk copy in and after each reset. On P3RT,
+``test_watermark_rules`` holds WR_HIGH at 32, where only the floor can
+refuse a PAGE write with RT_RESERVE 15 or 0, and then checks 16 and 17
+against it and WR_HIGH 33 against a reserve of 16. On P4 the same task
+shows RT_RESERVE 0 and 15 taken at WR_HIGH 32.
 
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different

@@ -2,6 +2,9 @@
 UNIT_REGS_DIR := $(BUILD)/regs
 UNIT_REGS_SEEDS ?= 1 2 3
 UNIT_REGS_PORTS ?= 4 3
+# The 3-port build stands for P3RT, with its real-time reserve floor.
+UNIT_REGS_RESERVE_MIN_4 := 0
+UNIT_REGS_RESERVE_MIN_3 := 16
 UNIT_REGS_RTL := rtl/common/fy_pkg.sv rtl/common/fy_sync.sv rtl/common/fy_reset_sync.sv \
 	rtl/common/fy_cdc_handshake.sv rtl/regs/fy_regs_pkg.sv rtl/regs/fy_regs_file.sv \
 	rtl/regs/fy_regs_cfg_cdc.sv rtl/regs/fy_regs_table_cdc.sv rtl/regs/fy_regs_port_cdc.sv \
@@ -13,13 +16,18 @@ $(UNIT_REGS_DIR)/obj_%/Vtb_fy_regs: $(UNIT_REGS_RTL) dv/unit/regs/tb_fy_regs.sv
 	@mkdir -p $(UNIT_REGS_DIR)
 	$(UNIT_BUILD_LIMIT) $(VERILATOR) --binary --timing --timescale 1ps/1ps --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
-	  +define+TB_NUM_PORTS=$* --build-jobs $(JOBS) -Mdir $(UNIT_REGS_DIR)/obj_$* \
+	  +define+TB_NUM_PORTS=$* +define+TB_RT_RESERVE_MIN=$(or $(UNIT_REGS_RESERVE_MIN_$*),0) \
+	  --build-jobs $(JOBS) -Mdir $(UNIT_REGS_DIR)/obj_$* \
 	  --top-module tb_fy_regs +incdir+rtl/common $(UNIT_REGS_RTL) dv/unit/regs/tb_fy_regs.sv
 
+# Linted without and with the P3RT floor, which has its own generate branch
 lint-regs:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +incdir+rtl/common $(UNIT_REGS_RTL) \
 	  --top-module fy_regs
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) +incdir+rtl/common $(UNIT_REGS_RTL) \
+	  --top-module fy_regs -GRT_RESERVE_MIN=$(UNIT_REGS_RESERVE_MIN_3)
 	$(SLANG) -I rtl/common $(UNIT_REGS_RTL) --top fy_regs
+	$(SLANG) -I rtl/common $(UNIT_REGS_RTL) --top fy_regs -G RT_RESERVE_MIN=$(UNIT_REGS_RESERVE_MIN_3)
 
 # Every seed and port count must end with TEST PASSED.
 unit-regs: $(foreach n,$(UNIT_REGS_PORTS),$(UNIT_REGS_DIR)/obj_$(n)/Vtb_fy_regs)

@@ -6,6 +6,13 @@ module tb_fy_regs;
 
   // PARAMETERS
   localparam int unsigned NumPorts = `TB_NUM_PORTS;
+  localparam int unsigned RtReserveMin = `TB_RT_RESERVE_MIN;  // 16 builds P3RT, 0 P4
+
+  // P3RT keeps PAGE.RT_RESERVE at 16 or more and no other floor is specified,
+  // so a run with any other RtReserveMin stops at its start.
+  localparam bit P3rt = (RtReserveMin != 0);
+  localparam int unsigned ReserveFloor = P3rt ? 16 : 0;
+
   localparam int unsigned RandomAccesses = 3000;
   int unsigned range_refusals = 0;
   localparam int unsigned CopyTimeout = 2000;  // pclk cycles for a copy to reach cclk
@@ -153,8 +160,9 @@ module tb_fy_regs;
   end
 
   fy_regs #(
-      .NUM_PORTS (NumPorts),
-      .APB_ADDR_W(12)
+      .NUM_PORTS     (NumPorts),
+      .APB_ADDR_W    (12),
+      .RT_RESERVE_MIN(RtReserveMin)
   ) u_dut (
       .pclk_i        (pclk),
       .prst_ni       (prst_n),
@@ -282,12 +290,18 @@ module tb_fy_regs;
       '{2, 2, 4, 1, 4, 1, 2, 1, 1, 2, 2, 8, 17, 8, 1, 2, 1, 1, 18, 2, 19}
   };
 
+  // WATERMARK is WR_HIGH 32, WR_LOW 8, DRAIN_MIN 24 and DRAIN_CYCLES 64 on P4,
+  // and WR_HIGH 24 and DRAIN_MIN 16 on P3RT, whose PAGE.RT_RESERVE is 16.
+  localparam logic [31:0] WatermarkReset = P3rt ? 32'h4010_0818 : 32'h4018_0820;
+  localparam logic [31:0] PageReset = P3rt ? 32'h0000_1000 : 32'h0000_0000;
+
   function automatic logic [31:0] reset_value(input int unsigned addr);
     int unsigned a;
     int unsigned b;
     case (addr)
       32'h000: return 32'h0000_0010;
-      32'h014: return 32'h4018_0820;
+      32'h014: return WatermarkReset;
+      32'h01C: return PageReset;
       32'h018: return 32'h0400_0004;
       32'h024: return 32'h0001_0000;
       32'h028: return 32'h0000_0010;
@@ -357,31 +371,39 @@ module tb_fy_regs;
     return model.exists(addr) ? model[addr] : '0;
   endfunction
 
-  // Expected cclk view, decoded from the model words
-  function automatic ctrl_cfg_t model_cfg();
-    ctrl_cfg_t c;
-    c.admit_en = model[32'h000][0];
-    c.hash_en = model[32'h000][1];
-    c.drain_mode = model[32'h000][2];
-    c.auto_step_down = model[32'h000][3];
-    c.refresh_en = model[32'h000][4];
-    c.init_en = model[32'h000][5];
-    c.boot_sp = model[32'h000][9:8];
-    c.wr_high = model[32'h014][5:0];
-    c.wr_low = model[32'h014][13:8];
-    c.drain_min = model[32'h014][21:16];
-    c.drain_cycles = model[32'h014][31:24];
-    c.urgent_thresh = model[32'h018][7:0];
-    c.queue_wait_bound = model[32'h018][31:16];
-    c.idle_close = model[32'h01C][7:0];
-    c.rt_reserve = model[32'h01C][13:8];
-    c.ref_settle = model[32'h020][4:0];
-    c.err_window = model[32'h024][23:0];
-    c.err_thresh = model[32'h028][15:0];
-    c.pd_idle = model[32'h02C][15:0];
-    c.sr_idle = model[32'h030][23:0];
-    c.rt_watermark = model[32'h034][7:0];
-    c.rt_timeout = model[32'h034][31:16];
+  // Expected cclk view, decoded from the model words or from their reset values
+  localparam int unsigned CtrlWords[10] = '{
+      32'h000, 32'h014, 32'h018, 32'h01C, 32'h020, 32'h024, 32'h028, 32'h02C, 32'h030, 32'h034
+  };
+
+  function automatic ctrl_cfg_t model_cfg(input bit at_reset = 1'b0);
+    ctrl_cfg_t   c;
+    logic [31:0] word[int unsigned];
+    foreach (CtrlWords[i]) begin
+      word[CtrlWords[i]] = at_reset ? reset_value(CtrlWords[i]) : model[CtrlWords[i]];
+    end
+    c.admit_en = word[32'h000][0];
+    c.hash_en = word[32'h000][1];
+    c.drain_mode = word[32'h000][2];
+    c.auto_step_down = word[32'h000][3];
+    c.refresh_en = word[32'h000][4];
+    c.init_en = word[32'h000][5];
+    c.boot_sp = word[32'h000][9:8];
+    c.wr_high = word[32'h014][5:0];
+    c.wr_low = word[32'h014][13:8];
+    c.drain_min = word[32'h014][21:16];
+    c.drain_cycles = word[32'h014][31:24];
+    c.urgent_thresh = word[32'h018][7:0];
+    c.queue_wait_bound = word[32'h018][31:16];
+    c.idle_close = word[32'h01C][7:0];
+    c.rt_reserve = word[32'h01C][13:8];
+    c.ref_settle = word[32'h020][4:0];
+    c.err_window = word[32'h024][23:0];
+    c.err_thresh = word[32'h028][15:0];
+    c.pd_idle = word[32'h02C][15:0];
+    c.sr_idle = word[32'h030][23:0];
+    c.rt_watermark = word[32'h034][7:0];
+    c.rt_timeout = word[32'h034][31:16];
     return c;
   endfunction
 
@@ -472,7 +494,8 @@ module tb_fy_regs;
   // tREFIpb in each timing table after the write, where W is the longest of
   // tRFCab, tRFCpb, tpbR2pbR, tRAS, tRTP, tWR and tXP and a wait of 0 is
   // taken as 1, and the watermark rules WR_LOW < WR_HIGH <= 48 - RT_RESERVE,
-  // 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES above zero.
+  // 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW, DRAIN_CYCLES above zero and, on P3RT,
+  // RT_RESERVE at least 16.
   localparam int unsigned EntryWaitIndex[7] = '{12, 11, 13, 2, 3, 4, 16};
 
   function automatic int unsigned timing_after(input int unsigned addr, input logic [31:0] after,
@@ -515,7 +538,7 @@ module tb_fy_regs;
       drain_cycles = int'(watermark[31:24]);
       reserve = (addr == 32'h01C) ? int'(after[13:8]) : int'(model[32'h01C][13:8]);
       return low >= high || high > 48 - reserve || drain_min < 1 || drain_min > high - low ||
-          drain_cycles == 0;
+          drain_cycles == 0 || reserve < int'(ReserveFloor);
     end
     if (is_timing_word(addr, sp, index)) begin
       refi = timing_after(addr, after, sp, 20);
@@ -598,7 +621,7 @@ module tb_fy_regs;
         else cmd_seen.push_back(sw_cmd);
       end
     end else begin
-      check(cfg == fy_regs_pkg::CTRL_CFG_RESET, "control copy not at reset value in cclk reset");
+      check(cfg == model_cfg(1'b1), "control copy not at reset value in cclk reset");
     end
     cfg_seen = cfg;
     for (int unsigned p = 0; p < NumPorts; p++) port_seen[p] = port_cfg[p];
@@ -661,12 +684,34 @@ module tb_fy_regs;
   endtask
 
   // TESTS
+  // WATERMARK and PAGE fields at reset, field by field from the register table
+  function automatic bit reset_watermarks(input ctrl_cfg_t c);
+    return c.wr_high == (P3rt ? 24 : 32) && c.wr_low == 8 && c.drain_min == (P3rt ? 16 : 24)
+        && c.drain_cycles == 64 && c.idle_close == 0 && c.rt_reserve == ReserveFloor;
+  endfunction
+
   task automatic test_reset_values();
+    logic      [31:0] watermark;
+    logic      [31:0] page;
+    bit               err;
+    ctrl_cfg_t        fields;
     for (int unsigned addr = 0; addr < 32'h1000; addr += 4) begin
       if (mapped(addr)) apb_check(addr);
     end
+    apb_read(32'h014, watermark, err);
+    apb_read(32'h01C, page, err);
+    fields              = '0;
+    fields.wr_high      = watermark[5:0];
+    fields.wr_low       = watermark[13:8];
+    fields.drain_min    = watermark[21:16];
+    fields.drain_cycles = watermark[31:24];
+    fields.idle_close   = page[7:0];
+    fields.rt_reserve   = page[13:8];
+    check(reset_watermarks(fields), $sformatf(
+          "WATERMARK %08x or PAGE %08x not at reset value", watermark, page));
     wait_copied();
     check_cclk_view();
+    check(reset_watermarks(cfg), "WATERMARK or PAGE fields of the cclk copy not at reset value");
   endtask
 
   task automatic test_unmapped();
@@ -876,17 +921,19 @@ module tb_fy_regs;
     bit          err;
     int unsigned refusals;
     apb_write(32'h00C, 32'h1F);
-    apb_write(32'h01C, 32'h0000_0005);
+    apb_write(32'h01C, {18'h0, 6'(ReserveFloor), 8'h05});
     apb_write(32'h014, watermark_word(32, 8, 8, 64));
     refusals = range_refusals;
 
-    // WATERMARK alone, RT_RESERVE zero
+    // WATERMARK alone, RT_RESERVE at its floor
     rule_case(32'h014, watermark_word(20, 20, 1, 64), 4'hF, 1'b1, "WR_LOW equal to WR_HIGH");
     rule_case(32'h014, watermark_word(20, 21, 1, 64), 4'hF, 1'b1, "WR_LOW above WR_HIGH");
     rule_case(32'h014, watermark_word(20, 19, 1, 64), 4'hF, 1'b0, "WR_LOW one below WR_HIGH");
-    rule_case(32'h014, watermark_word(49, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 49");
+    rule_case(32'h014, watermark_word(49 - ReserveFloor, 8, 8, 64), 4'hF, 1'b1, $sformatf(
+              "WR_HIGH %0d with reserve %0d", 49 - ReserveFloor, ReserveFloor));
     rule_case(32'h014, watermark_word(63, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 63");
-    rule_case(32'h014, watermark_word(48, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 48");
+    rule_case(32'h014, watermark_word(48 - ReserveFloor, 8, 8, 64), 4'hF, 1'b0, $sformatf(
+              "WR_HIGH %0d with reserve %0d", 48 - ReserveFloor, ReserveFloor));
     rule_case(32'h014, watermark_word(32, 8, 0, 64), 4'hF, 1'b1, "DRAIN_MIN zero");
     rule_case(32'h014, watermark_word(32, 8, 25, 64), 4'hF, 1'b1, "DRAIN_MIN above the gap");
     rule_case(32'h014, watermark_word(32, 8, 24, 64), 4'hF, 1'b0, "DRAIN_MIN equal to the gap");
@@ -904,16 +951,35 @@ module tb_fy_regs;
     rule_case(32'h014, watermark_word(0, 30, 0, 0), 4'h0, 1'b0, "no lane written");
 
     // RT_RESERVE against WR_HIGH, through PAGE
-    rule_case(32'h014, watermark_word(40, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 40");
-    rule_case(32'h01C, 32'h0000_0807, 4'hF, 1'b0, "RT_RESERVE 8 with WR_HIGH 40");
-    rule_case(32'h01C, 32'h0000_0907, 4'hF, 1'b1, "RT_RESERVE 9 with WR_HIGH 40");
-    rule_case(32'h01C, 32'h0000_3F09, 4'h1, 1'b0, "IDLE_CLOSE lane beside a high reserve");
-    rule_case(32'h01C, 32'h0000_3F00, 4'h2, 1'b1, "RT_RESERVE lane 63");
-    rule_case(32'h014, watermark_word(41, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 41 with reserve 8");
-    rule_case(32'h01C, 32'h0000_0000, 4'hF, 1'b0, "RT_RESERVE back to zero");
+    if (!P3rt) begin
+      rule_case(32'h014, watermark_word(40, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 40");
+      rule_case(32'h01C, 32'h0000_0807, 4'hF, 1'b0, "RT_RESERVE 8 with WR_HIGH 40");
+      rule_case(32'h01C, 32'h0000_0907, 4'hF, 1'b1, "RT_RESERVE 9 with WR_HIGH 40");
+      rule_case(32'h01C, 32'h0000_3F09, 4'h1, 1'b0, "IDLE_CLOSE lane beside a high reserve");
+      rule_case(32'h01C, 32'h0000_3F00, 4'h2, 1'b1, "RT_RESERVE lane 63");
+      rule_case(32'h014, watermark_word(41, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 41 with reserve 8");
+      rule_case(32'h01C, 32'h0000_0000, 4'hF, 1'b0, "RT_RESERVE back to zero");
+      rule_case(32'h014, watermark_word(32, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 32");
+      rule_case(32'h01C, 32'h0000_0F07, 4'hF, 1'b0, "RT_RESERVE 15 with no floor");
+      rule_case(32'h01C, 32'h0000_0007, 4'hF, 1'b0, "RT_RESERVE 0 with no floor");
+    end else begin
+      // WR_HIGH 32 leaves room for a reserve of 16, so below 16 only the floor refuses.
+      rule_case(32'h014, watermark_word(32, 8, 8, 64), 4'hF, 1'b0, "WR_HIGH 32 with reserve 16");
+      rule_case(32'h01C, 32'h0000_0F07, 4'hF, 1'b1, "RT_RESERVE 15, below the floor");
+      rule_case(32'h01C, 32'h0000_0007, 4'hF, 1'b1, "RT_RESERVE 0, below the floor");
+      rule_case(32'h01C, 32'h0000_0F00, 4'h2, 1'b1, "RT_RESERVE lane 15");
+      rule_case(32'h01C, 32'h0000_0009, 4'h1, 1'b0, "IDLE_CLOSE lane beside the floor");
+      rule_case(32'h01C, 32'h0000_1107, 4'hF, 1'b1, "RT_RESERVE 17 with WR_HIGH 32");
+      rule_case(32'h01C, 32'h0000_1007, 4'hF, 1'b0, "RT_RESERVE 16 with WR_HIGH 32");
+      rule_case(32'h014, watermark_word(33, 8, 8, 64), 4'hF, 1'b1, "WR_HIGH 33 with reserve 16");
+      rule_case(32'h014, watermark_word(24, 8, 16, 64), 4'hF, 1'b0, "P3RT reset watermarks");
+      rule_case(32'h01C, 32'h0000_1807, 4'hF, 1'b0, "RT_RESERVE 24 with WR_HIGH 24");
+      rule_case(32'h01C, 32'h0000_1907, 4'hF, 1'b1, "RT_RESERVE 25 with WR_HIGH 24");
+      rule_case(32'h01C, 32'h0000_1007, 4'hF, 1'b0, "RT_RESERVE from 24 back to 16");
+    end
 
-    check(range_refusals - refusals == 13, $sformatf(
-          "%0d watermark refusals seen, expected 13", range_refusals - refusals));
+    check(range_refusals - refusals == (P3rt ? 16 : 13), $sformatf(
+          "%0d watermark refusals seen, expected %0d", range_refusals - refusals, P3rt ? 16 : 13));
     apb_read(32'h00C, data, err);
     check(!data[3], "CMD_REFUSED set by a refused watermark write");
     wait_copied();
@@ -1115,7 +1181,7 @@ module tb_fy_regs;
     presetn = 1'b1;
     // Access in the first cycle after the reset ends
     @(posedge prst_n);
-    apb_write(32'h01C, 32'h0000_0203);
+    apb_write(32'h01C, 32'h0000_1003);
     wait_copied();
     check(cancel_count == cancels + 1, "no single withdrawal notice after the APB reset");
     @(posedge cclk);
@@ -1181,7 +1247,8 @@ module tb_fy_regs;
       #($urandom_range(100 * 2 * cclk_half, 2 * cclk_half));
       cresetn = 1'b1;
       @(posedge crst_n);
-      check(cfg == fy_regs_pkg::CTRL_CFG_RESET, "control copy not at reset value after cclk reset");
+      check(cfg == model_cfg(1'b1), "control copy not at reset value after cclk reset");
+      check(reset_watermarks(cfg), "WATERMARK or PAGE fields of the cclk copy not at reset value");
       wait_cclk_view();
       check_cclk_view();
       table_copy(round % NUM_SP, 1'b1);
@@ -1202,11 +1269,11 @@ module tb_fy_regs;
     presetn = 1'b0;
     history_reset();
     waited = 0;
-    while (waited < 8 && cfg != fy_regs_pkg::CTRL_CFG_RESET) begin
+    while (waited < 8 && cfg != model_cfg(1'b1)) begin
       @(posedge cclk);
       waited++;
     end
-    check(cfg == fy_regs_pkg::CTRL_CFG_RESET,
+    check(cfg == model_cfg(1'b1),
           "control copy not at reset value 8 cclk cycles into the APB reset");
     for (int unsigned p = 0; p < NumPorts; p++) begin
       check(port_cfg[p] == fy_regs_pkg::PORT_CFG_RESET, $sformatf(
@@ -1221,7 +1288,7 @@ module tb_fy_regs;
     // first copy after it carries the reset values.
     repeat (60) begin
       @(posedge cclk);
-      check(cfg == fy_regs_pkg::CTRL_CFG_RESET,
+      check(cfg == model_cfg(1'b1),
             "control copy left its reset value in the first cycles after the APB reset");
       for (int unsigned p = 0; p < NumPorts; p++) begin
         check(port_cfg[p] == fy_regs_pkg::PORT_CFG_RESET, $sformatf(
@@ -1485,7 +1552,8 @@ module tb_fy_regs;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("tb_fy_regs: ports %0d seed %0d", NumPorts, seed);
+    $display("tb_fy_regs: ports %0d seed %0d RT_RESERVE_MIN %0d", NumPorts, seed, RtReserveMin);
+    if (RtReserveMin != ReserveFloor) $fatal(1, "TB_RT_RESERVE_MIN must be 0 or 16");
     history_reset();
     #(10001);
     presetn = 1'b1;
