@@ -413,6 +413,15 @@ refuse a PAGE write with RT_RESERVE 15 or 0, and then checks 16 and 17
 against it and WR_HIGH 33 against a reserve of 16. On P4 the same task
 shows RT_RESERVE 0 and 15 taken at WR_HIGH 32.
 
+Row m45 of the mutant table takes the floor out of the watermark rule, and
+``make mutants MUTANT_UNITS=m45`` reports it killed. In that run the 3-port
+build fails on seed 1 in ``test_random_access``, where the bench expects
+``PSLVERR`` on a PAGE write below the floor, and ``a_watermark_legal`` of
+``fy_regs_file`` stops the run one cycle later. On a copy with the same
+mutant, run with ``+verilator+error+limit+100000`` so that the assertion does
+not stop it, ``test_watermark_rules`` also failed on RT_RESERVE 15, 0 and
+the lane write of 15.
+
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
 writes, so the ordering rule cannot pass unexercised.
