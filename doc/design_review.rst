@@ -406,8 +406,9 @@ and the specification, working each case through the rules of Quality of
 service and the register rules, and ran no test for this review. E5 is
 closed in the text and E2 at the reset watermarks. E1 is closed only while
 the real-time port cannot hold more entries in one queue than the reserve,
-which RT_LIMIT at most RT_RESERVE ensures for reads of up to 16 beats. E3,
-E4 and E6 stay open, and E7 is closed in the text.
+which RT_LIMIT at most RT_RESERVE ensures for reads of up to 16 beats.
+Beyond the reserve the wait stays, and E3 is closed by a change of the drain
+rule. E4 and E6 stay open, and E7 is closed in the text.
 
 .. list-table::
    :header-rows: 1
@@ -454,13 +455,12 @@ E4 and E6 stay open, and E7 is closed in the text.
        once those have issued, before the first reads leave the queue, and
        the later reads see two drains where the budget counts one.
      - high
-     - None built. The case needs more than RT_RESERVE requests of the port
-       on one channel, which RT_LIMIT at most RT_RESERVE rules out. Either
-       the next drain also waits for every request of a real-time read
-       within budget whose AR was accepted before the turn, or the latency
-       limit of Quality of service is stated for RT_LIMIT at most
-       RT_RESERVE.
-     - ``make top-p3rt-rt-two-drains``
+     - When the real-time port offers a request within budget at the turn,
+       the next drain waits while it keeps offering, for at most
+       DRAIN_CYCLES from the turn, and the reads that become urgent
+       meanwhile count as urgent at the turn. A port at a high rate holds
+       the writes back by at most that bound and the issue of those reads.
+     - ``make top-p3rt-rt-two-drains``, ``make unit-sched`` (``drain_rt``)
    * - E4
      - Reset watermarks. Port 0 writes 23 blocks of channel 0 and reads back
        nine of them while the real-time port keeps urgent reads in the
