@@ -408,7 +408,8 @@ closed in the text and E2 at the reset watermarks. E1 is closed only while
 the real-time port cannot hold more entries in one queue than the reserve,
 which RT_LIMIT at most RT_RESERVE ensures for reads of up to 16 beats.
 Beyond the reserve the wait stays, and E3 is closed by a change of the drain
-rule. E4 and E6 stay open, and E7 is closed in the text.
+rule, which came after the review and was not reviewed with it. E4 and E6
+stay open, and E7 is closed in the text.
 
 .. list-table::
    :header-rows: 1
