@@ -130,15 +130,17 @@ stated.
 | Share of a port programmed to 25% beside three saturating ports, each of ports 0 to 3 as the victim, aggressors reading or writing one burst in three | at least 95% in every 10,000-cycle window | 99.5% (worst window of the eight tests, seed 1) | `make top-isolation-read-p<n>`, `make top-isolation-rw-p<n>` |
 | Share of a port programmed to 25% beside three saturating ports with PORT_DEADLINE 8 and URGENCY.THRESH 16, 2-beat reads and writes | at least 95% in every 10,000-cycle window | 108.8% (worst window over seeds 1 to 6) | `make top-isolation-deadline` |
 | Share of a port after its QOS_RATE is raised from 0x0010 to 0x0040 beside three saturating ports, from 1,000 cycles after the write | at least 95% of the new share in every 10,000-cycle window | 99.8% (worst of three windows) | `make top-qos-change` |
-| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, every register at its reset value but the real-time port's QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER 0 to 255, the port within its budget | at most 300 cycles, and within the latency budget of the specification | worst 155.9 over 5,616 reads (seeds 1 to 4), every read at least 51.1 cycles inside its budget | `make top-p3rt-rt-latency-at-reset` |
-| Real-time read by length, 1 to 16 beats one at a time, same conditions (P3RT) | at most 300 cycles, and within the latency budget | worst 123.9 (seeds 1 to 4), every read at least 84.1 cycles inside its budget | `make top-p3rt-rt-budget-at-reset` |
-| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, at settings beyond the specification's conditions: real-time port QOS_RATE 0x0080, QOS_BURST 128, STARVE_BOUND 256 and RT_LIMIT 32, ARUSER 6 on every read, URGENCY.THRESH 8 and QUEUE_WAIT 1024, PAGE.RT_RESERVE 8, general ports at their reset QoS, at most two real-time reads outstanding | at most 300 cycles | worst 136.9 over 572 reads | `make top-p3rt-rt-latency` |
-| Real-time read by length, 1 to 16 beats one at a time, then 32 and 64 beats for data only (P3RT), at the same settings beyond the specification's conditions | at most 300 cycles | worst 100.9 | `make top-p3rt-rt-budget` |
-| Real-time read behind a same-address write of a port over budget, with about 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases | `make top-p3rt-rt-inherit` |
-| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 151.9 over 1,377 reads | `make top-p3rt-rt-drain-share` |
-| Urgent real-time reads arriving during a drain of row misses to one bank (P3RT) | at most 300 cycles | worst 119.9 over 40 reads | `make top-p3rt-drain-one-bank` |
-| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 1.004 and 1.042 | `make top-p3rt-share` |
-| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.072 and 1.465 | `make top-p3rt-rt-over-budget` |
+| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, every register at its reset value (so PAGE.RT_RESERVE 16 and WR_HIGH 24) but the real-time port's QOS_RATE 0x0080, QOS_BURST 128 and RT_LIMIT 32, ARUSER 0 to 255, the port within its budget | at most 300 cycles, and within the latency budget of the specification | worst 155.9 over 5,930 reads (seeds 1 to 4), every read at least 42.1 cycles inside its budget | `make top-p3rt-rt-latency-at-reset` |
+| Real-time read by length, 1 to 16 beats one at a time, same conditions (P3RT) | at most 300 cycles, and within the latency budget | worst 122.9 (seeds 1 to 4), every read at least 85.1 cycles inside its budget | `make top-p3rt-rt-budget-at-reset` |
+| Real-time reads as in `rt-latency-at-reset`, same settings, while ports 0 and 1 fill channel 0 with single-beat reads and writes at random rows of one bank, so an entry leaves the queue about once per row cycle (P3RT) | at most 300 cycles, and within the latency budget | worst 141.9 over 5,480 reads (seeds 1 to 4), every read at least 59.1 cycles inside its budget | `make top-p3rt-rt-latency-one-bank` |
+| Four 8-beat real-time reads for one channel in consecutive cycles, 32 requests against a reserve of 16, during a drain of row-miss writes to one bank, RT_LIMIT 32, 16 rounds (P3RT) | at most 300 cycles, and within the latency budget (204 cycles) | worst 76.0 over 128 reads (seeds 1 and 2) | `make top-p3rt-rt-two-drains` |
+| Real-time read of up to 16 beats under saturating traffic (P3RT), AR to last R, at settings beyond the specification's conditions: real-time port QOS_RATE 0x0080, QOS_BURST 128, STARVE_BOUND 256 and RT_LIMIT 32, ARUSER 6 on every read, URGENCY.THRESH 8 and QUEUE_WAIT 1024, PAGE.RT_RESERVE 16, general ports at their reset QoS, at most two real-time reads outstanding | at most 300 cycles | worst 122.9 over 583 reads | `make top-p3rt-rt-latency` |
+| Real-time read by length, 1 to 16 beats one at a time, then 32 and 64 beats for data only (P3RT), at the same settings beyond the specification's conditions | at most 300 cycles | worst 105.9 | `make top-p3rt-rt-budget` |
+| Real-time read behind a same-address write of a port over budget, with 17 to 20 reads pending and 12 older writes to its bank (P3RT) | at most 300 cycles | 47 cycles worst over 4 cases, every case reached (seeds 1 and 2) | `make top-p3rt-rt-inherit` |
+| Real-time reads, every one urgent, beside a saturating writer and a saturating reader at reset watermarks (P3RT) | at most 300 cycles | worst 136.9 over 1,326 reads | `make top-p3rt-rt-drain-share` |
+| Urgent real-time reads arriving during a drain of row misses to one bank (P3RT) | at most 300 cycles | worst 58.0 over 40 reads | `make top-p3rt-drain-one-bank` |
+| Share of each general port with a saturating real-time port at RT_LIMIT 32 (P3RT) | at least 0.95 of its rate in every 10,000-cycle window | 0.964 and 1.006 | `make top-p3rt-share` |
+| Share of the general ports with the real-time port over its budget (P3RT) | at least 0.95 of its rate | 1.006 and 1.101 | `make top-p3rt-rt-over-budget` |
 | Switch overhead beyond programmed waits and handshakes, hold mode | at most 96 cycles | 25 worst, 16.8 mean over 12 switches | `make top-switch` |
 | Switch overhead, drain mode | at most 96 cycles | 27 worst, 16.9 mean over 12 switches | `make top-switch` |
 | Switch requested with 7.83 refreshes owed, eight owed before SRE, and 68 write beats waiting (WR_HIGH 32) | at most 96 cycles | 25 (hold) and 14 (drain), at most 8.12 owed | `make top-switch-reflimit-hold`, `make top-switch-reflimit-drain` |
@@ -197,7 +199,7 @@ with the 256-bit datapath and every clock kept.
 | Design | Cells after synthesis | Sizes | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Run time | Result | Make target |
 |---|---|---|---|---|---|---|---|---|
 | fy_refresh | 393 | full | +950.4 / +1,106.9 | +46.6 / +47.2 | 0 | 7 min | pass | `make pnr-fy_refresh` |
-| fy_mapq | 13,518 | `DEPTH=16` | +859.7 / +1,054.0 | +70.4 / +27.8 | 0 | 116 min | pass | `make pnr-fy_mapq` |
+| fy_mapq | 14,077 | `DEPTH=16` | +805.4 / +1,028.4 | +48.0 / +22.9 | 0 | 44 min | pass | `make pnr-fy_mapq` |
 | fy_qos | 11,974 | `NUM_PORTS=4` | +560.4 / +935.8 | +46.8 / +32.2 | 0 | 131 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,495 | full | +694.3 / +1,496.0 | +45.1 / +28.2 | 0 | 28 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
@@ -206,8 +208,9 @@ with the 256-bit datapath and every clock kept.
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | +856.0 / +1,572.7 | +57.0 / +25.8 | 0 | 106 min | pass | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | +561.6 / +940.1 | +35.1 / +0.9 | 0 | 62 min | pass | `make pnr-fy_port_rt` |
 
-fy_fsw, fy_qos, fy_regs and both fy_port rows were laid out with the
-crossing bound, and every other row under the SDC before it. Of the units
+fy_fsw, fy_qos, fy_regs, fy_mapq and both fy_port rows were laid out with
+the crossing bound, and every other row under the SDC before it. fy_mapq
+has one clock, so no path crosses in it. Of the units
 laid out, fy_regs and the two fy_port rows have more than one clock. Every
 crossing path has the bound, with at least 2,067.0 ps (WC) and 2,627.4 ps
 (BC) to spare over 1,196 paths in fy_port, 1,792.3 ps and 2,491.1 ps over
@@ -215,11 +218,13 @@ crossing path has the bound, with at least 2,067.0 ps (WC) and 2,627.4 ps
 paths in fy_regs. The clear pins of the reset synchronizers (8 in each
 fy_port row, 24 in fy_regs) are cut by name, and no clear pin is reached
 across clocks. The real-time port meets hold at the fast corner with 0.9 ps
-to spare. fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_regs and both fy_port rows
-are on this release's RTL. fy_mapq
-has since changed in admission and urgency, and fy_mapq and fy_sched in the
-split of urgency into forcing and deadline classes. fy_qos ran beside other
-layouts and syntheses, so its run time is long for its size.
+to spare. fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs and both fy_port
+rows are on this release's RTL. fy_sched has since changed in the split of
+urgency into forcing and deadline classes and in the hold of the next drain
+for real-time requests, and fy_qos by one output, which tells each channel
+that the real-time port offers a request within budget and is a constant
+zero in the laid-out configuration. fy_qos ran beside other layouts and
+syntheses, so its run time is long for its size.
 fy_sched passes at the slow corner with 11.1 ps to spare. The real-time
 port row is fy_port as P3RT instantiates it (`PORT_ID=2`, `READ_ONLY=1`,
 `USE_ARUSER=1`) at the sizes of `PNR_PARAMS_fy_port_rt`. Under the earlier SDC, which timed ports against one
@@ -259,32 +264,26 @@ yet built, with its reason.
   300-cycle limit holds at every ARUSER value, and a read over budget enters
   the queue with no deadline. ARUSER is taken and kept with each request,
   but it orders nothing.
-- `make top-p3rt-rt-latency-one-bank` fails (listed in KNOWN_FAILS). It
-  runs the real-time reads of `make top-p3rt-rt-latency-at-reset` at the
-  same settings while ports 0 and 1 fill channel 0 with single-beat reads
-  and writes at random rows of one bank, so an entry leaves the queue about
-  once per row cycle. A real-time read within budget that finds no free
-  entry waits for the next one to leave, and the latency budget of the
-  specification has no term for that wait. On seeds 1 to 4, 17 to 34 reads
-  per seed exceed their budget and three exceed 300 cycles (worst 409.7). A
-  reserve of 16 entries meets the budget in this test, but it leaves the
-  general ports 32 entries, which is the reset WR_HIGH. A write drain then
-  starts only when every general entry is a write, and the general ports
-  fall far below their share (0.42 of the rate in `make top-p3rt-share`).
-  Such a reserve also lets requests beyond it meet two write drains, and a
-  general read that waits on a write can keep the general ports out of the
-  channel while urgent reads last. The reserve needs a change of the drain
-  rule with it, and neither is in this release.
-- `make top-p3rt-rt-two-drains` fails (listed in KNOWN_FAILS), from the
-  same cause as the line above. Port 0 keeps channel 0 full of single-beat
-  writes, each a row miss of one bank, so the channel drains. During a drain
-  the real-time port (QOS_RATE 0x0080, QOS_BURST 128, RT_LIMIT 32, bucket
-  full) accepts four 8-beat reads for channel 0 in consecutive cycles. Its
-  requests wait for entries to leave and then meet further drains, while
-  the latency budget counts one (204 cycles for 8 beats at the reset
-  values). Over 16 rounds on each of seeds 1 and 2, 51 of 64 reads exceed
-  the budget and 33 and 34 exceed 300 cycles (worst 431.7). Every read met
-  two or more write phases.
+- On P3RT the reserve of 16 entries for the real-time port leaves the
+  general ports 32 entries per channel, and the P3RT reset watermarks (WR_HIGH
+  24) leave 8 of them for reads when writes reach WR_HIGH. Two cases of the
+  design review (Real-time reserve floor, E4 and E6) stay open, and no test
+  covers them. Software may set WR_HIGH up to 48 - RT_RESERVE, 32 on P3RT as
+  48 on P4; a drain then starts only once every general entry is a write, so
+  a queued general reader holds the writers back. And while the real-time
+  port keeps urgent reads in the queue, general reads that each wait on a
+  queued write below WR_HIGH can hold every general entry, so that no drain
+  starts and no general request finds an entry; the specification bounds
+  this only through `URGENCY.QUEUE_WAIT`, and not at all with QUEUE_WAIT 0.
+  A drain that also starts when a general port within budget finds no entry
+  and a write is free to issue would close both; it is not built.
+- The utilization figures are measured on P4 only. On P3RT the general ports
+  reorder within 32 entries while the real-time port is idle, and no test
+  measures their utilization.
+- Beyond the reserve, a real-time request within budget still waits for an
+  entry to leave. The real-time latency tests run at RT_LIMIT 32, so that
+  up to 32 requests of the port meet in one queue, and none runs at a
+  larger RT_LIMIT.
 - `make top-p3rt-drain-same-bank` also passes with urgency turned off in the
   bench (worst 185.9 cycles), so it does not tell the drain rule for urgent
   reads in the same banks from the old one. The unit case `drain_d1` of
@@ -302,7 +301,7 @@ yet built, with its reason.
   ps at 67,802 cells, `make synth-unit`). The detailed route of fy_qos alone peaked
   at 12.6 GB, so two detailed routes of this size do not fit in the 23 GB of
   the machine together. The reference is one register clock pin, so the
-  skew within a unit (164 to 234 ps of WC insertion delay on fy_mapq) shows
+  skew within a unit (170 to 231 ps of WC insertion delay on fy_mapq) shows
   as a change in the port budget of the other registers.
 - The crossing check finds an untimed crossing only where it starts at a
   register or macro and ends at a register or macro pin. A crossing from an
@@ -316,9 +315,11 @@ yet built, with its reason.
   name keeps its recovery check and is listed among the clear pins reached
   across clocks.
 - `make gls`: the netlists were synthesized (`make synth-gls-p4`,
-  `synth-gls-p3rt`) before the last two RTL changes of this release, the
-  refusal of `CTRL.BOOT_SP` 3 and the self-refresh exit during an entry,
-  and have not been synthesized again. The Verilator bench takes each cell
+  `synth-gls-p3rt`) before the last RTL changes of this release: the
+  refusal of `CTRL.BOOT_SP` 3, the self-refresh exit during an entry, the
+  real-time reserve floor of P3RT with its reset watermarks, and the hold of
+  the next drain for real-time requests. They have not been synthesized
+  again. The Verilator bench takes each cell
   as its Liberty function, because with the PDK's cell models Verilator's
   front end ran out of memory after 65 minutes (peak 9.8 GB); it now builds
   in 22 to 34 minutes at 3.3 to 3.9 GB on a loaded machine. The netlist runs
