@@ -150,11 +150,11 @@ stated.
 | Line and branch coverage of `rtl/` over the unit and top-level tests | at least 90% per unit | 99.7% of lines and 97.9% of branches in total, lowest unit fsw at 98.7% of lines and 94.9% of branches, every test plan point hit (see [doc/verification.rst](doc/verification.rst)); in that run the two refresh-limit switch tests failed before their stimulus was mended and left no coverage data | `make coverage` |
 | Netlist of each variant from X in Icarus, 16 + 100 cclk cycles after reset release, at `GLS_SIZES` (16-entry queue, 16 reads and ROB slots per port, FIFO depths 4, 2 and 4) | every control output known | P4 (306,510 cells) and P3RT (250,146 cells): no X or Z in 1,823 samples each | `make gls-x-p4`, `make gls-x-p3rt` |
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
-| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 707 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 926 ps with the crossing bound | `make synth-unit` |
+| Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 707 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 951 ps with the crossing bound (`NUM_PORTS=2 RT_RESERVE_MIN=16`) | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
 | P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +189.3 ps worst over every clock (cclk), pclk +2,538.2 ps, every aclk at least +1,439.6 ps; 9,961 crossing paths, all within the bound, worst +2,136.1 ps; 662,951 cells, 46 macros | `make synth-p4` |
 | P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +162.1 ps worst over every clock (cclk), rt_aclk +718.0 ps, pclk +2,549.1 ps; 6,998 crossing paths, all within the bound, worst +2,087.5 ps; 544,459 cells, 37 macros | `make synth-p3rt` |
-| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +204.2 ps worst, +561.4 ps register to register; 67,802 cells, 8,020 µm² | `make synth-unit UNIT=fy_sched` |
+| Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +273.8 ps worst, +564.1 ps register to register; 68,264 cells, 8,055 µm² | `make synth-unit UNIT=fy_sched` |
 
 The variant figures of `make synth` are from this release's RTL, run with
 the crossing bound on a machine shared with a layout (1,457 s for P4 and
@@ -292,13 +292,16 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_qos, fy_regs, fy_port and
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs, fy_port and
   the real-time port pass on this release's RTL, all but fy_refresh and
   fy_rdret with the crossing bound.
-  fy_mapq and fy_sched passed on earlier RTL and have not been laid out
-  again since their changes in this release (after synthesis fy_mapq at 48
-  entries has +707.0 ps at 51,924 cells, and fy_sched at 48 entries +204.2
-  ps at 67,802 cells, `make synth-unit`). The detailed route of fy_qos alone peaked
+  fy_sched and fy_qos passed on earlier RTL and have not been laid out
+  again since their changes in this release: fy_sched in the split of
+  urgency and the hold of the next drain for real-time requests, fy_qos by
+  the output that tells each channel that the real-time port offers a
+  request within budget. After synthesis fy_sched at 48 entries has +273.8
+  ps at 68,264 cells, and fy_qos (`NUM_PORTS=4`) +612.3 ps at 11,977 cells
+  (`make synth-unit`). The detailed route of fy_qos alone peaked
   at 12.6 GB, so two detailed routes of this size do not fit in the 23 GB of
   the machine together. The reference is one register clock pin, so the
   skew within a unit (170 to 231 ps of WC insertion delay on fy_mapq) shows
