@@ -152,13 +152,13 @@ stated.
 | The same netlists in Verilator, `smoke` and `random` seed 1 | pass | P4: pass, 33,719 R beats and 2,673 B checked in random (635 s), write drain and read limit of 16 reached; P3RT: pass, 30,804 R beats and 1,472 B (524 s), same | `make gls-p4-smoke-1`, `gls-p4-random-1`, `gls-p3rt-smoke-1`, `gls-p3rt-random-1` |
 | Setup slack at 320 MHz, slow corner, per unit after synthesis | no negative slack | fy_qos 612 ps (`NUM_PORTS=4`), fy_refresh 1006 ps, fy_mapq 707 ps (`DEPTH=48 RT_PORT=2`), fy_port 660 ps (785 ps in the real-time configuration), fy_rdret 1481 ps, fy_fsw 746 ps, fy_regs 951 ps with the crossing bound (`NUM_PORTS=2 RT_RESERVE_MIN=16`) | `make synth-unit` |
 | fy_port at its layout sizes | under 40,000 cells | 32,015 cells, +1,142 ps (general), 28,954 cells, +737 ps (real-time) | `make synth-unit UNIT=fy_port UNIT_PARAMS=...` with `PNR_PARAMS_fy_port`, `PNR_PARAMS_fy_port_rt` |
-| P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +189.3 ps worst over every clock (cclk), pclk +2,538.2 ps, every aclk at least +1,439.6 ps; 9,961 crossing paths, all within the bound, worst +2,136.1 ps; 662,951 cells, 46 macros | `make synth-p4` |
-| P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +162.1 ps worst over every clock (cclk), rt_aclk +718.0 ps, pclk +2,549.1 ps; 6,998 crossing paths, all within the bound, worst +2,087.5 ps; 544,459 cells, 37 macros | `make synth-p3rt` |
+| P4 whole after synthesis, 320 MHz on cclk and every aclk, APB clock 100 MHz | no negative slack | +157.2 ps worst over every clock (cclk), pclk +2,613.5 ps, every aclk at least +1,439.6 ps; 9,961 crossing paths, all within the bound, worst +2,136.1 ps; 661,824 cells, 46 macros | `make synth-p4` |
+| P3RT whole after synthesis, same clocks and rt_aclk at 320 MHz | no negative slack | +164.6 ps worst over every clock (cclk), rt_aclk +718.0 ps, pclk +2,589.3 ps; 6,998 crossing paths, all within the bound, worst +2,087.5 ps; 546,974 cells, 37 macros | `make synth-p3rt` |
 | Scheduler of one channel alone, unit port budgets of 30% of the cycle | no negative slack | +273.8 ps worst, +564.1 ps register to register; 68,264 cells, 8,055 µm² | `make synth-unit UNIT=fy_sched` |
 
 The variant figures of `make synth` are from this release's RTL, run with
-the crossing bound on a machine shared with a layout (1,457 s for P4 and
-1,229 s for P3RT). Synthesis of a whole variant has no target in the
+the crossing bound on a machine shared with a layout (1,573 s for P4 and
+1,387 s for P3RT). Synthesis of a whole variant has no target in the
 requirements. On both variants the worst path runs inside the sequencer,
 from its timing table to the settle budget.
 
