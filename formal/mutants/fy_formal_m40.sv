@@ -12,7 +12,8 @@ module fy_formal_m40
     input logic         [DEPTH-1:0]            owner_i,
     input logic                                dir_write_i,
     input logic                                drain_i,
-    input logic                                turn_i
+    input logic                                turn_i,
+    input logic                                join_i
 );
 
   // DESIGN AND MUTANT
@@ -45,6 +46,7 @@ module fy_formal_m40
       .dir_write_i    (dir_write_i),
       .drain_i        (drain_i),
       .turn_i         (turn_i),
+      .join_i         (join_i),
       .cand_o         (design_cand),
       .first_o        (design_first),
       .second_o       (design_second),
@@ -67,6 +69,7 @@ module fy_formal_m40
       .dir_write_i    (dir_write_i),
       .drain_i        (drain_i),
       .turn_i         (turn_i),
+      .join_i         (join_i),
       .cand_o         (mutant_cand),
       .first_o        (mutant_first),
       .second_o       (mutant_second),
