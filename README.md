@@ -218,10 +218,12 @@ crossing path has the bound, with at least 2,067.0 ps (WC) and 2,627.4 ps
 paths in fy_regs. The clear pins of the reset synchronizers (8 in each
 fy_port row, 24 in fy_regs) are cut by name, and no clear pin is reached
 across clocks. The real-time port meets hold at the fast corner with 0.9 ps
-to spare. fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs and both fy_port
-rows are on this release's RTL. fy_sched has since changed in the split of
-urgency into forcing and deadline classes and in the hold of the next drain
-for real-time requests, and fy_qos by one output, which tells each channel
+to spare. fy_refresh, fy_rdret, fy_fsw, fy_mapq and both fy_port rows are
+on this release's RTL. fy_regs has since taken the real-time reserve floor
+of P3RT (its reset values and one more refusal under the watermark rule),
+fy_sched has changed in the split of urgency into forcing and deadline
+classes and in the hold of the next drain for real-time requests, and fy_qos
+by one output, which tells each channel
 that the real-time port offers a request within budget and is a constant
 zero in the laid-out configuration. fy_qos ran beside other layouts and
 syntheses, so its run time is long for its size.
@@ -292,11 +294,12 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs, fy_port and
-  the real-time port pass on this release's RTL, all but fy_refresh and
-  fy_rdret with the crossing bound.
-  fy_sched and fy_qos passed on earlier RTL and have not been laid out
-  again since their changes in this release: fy_sched in the split of
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_port and the
+  real-time port pass on this release's RTL, all but fy_refresh and fy_rdret
+  with the crossing bound.
+  fy_regs, fy_sched and fy_qos passed on earlier RTL and have not been laid
+  out again since their changes in this release: fy_regs in the real-time
+  reserve floor of P3RT, fy_sched in the split of
   urgency and the hold of the next drain for real-time requests, fy_qos by
   the output that tells each channel that the real-time port offers a
   request within budget. After synthesis fy_sched at 48 entries has +273.8
