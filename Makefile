@@ -97,8 +97,9 @@ elab-ram-macros:
 # Units whose table rows of dv/mutants/mutants.tsv run in CI.
 MUTANT_UNITS := port qos mapq sched refresh rdret regs fsw
 
-KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse top-p3rt-rt-latency-one-bank
-# Real-time reads wait for queue entries through more than one drain, over their latency budget
+KNOWN_FAILS := top-p3rt-rt-isolation top-p3rt-rt-isolation-reverse
+# Real-time reads beyond the reserve wait for entries through more than one drain, over their
+# latency budget
 KNOWN_FAILS += top-p3rt-rt-two-drains
 
 # Tests run TEST_JOBS at a time. Each line of the results is written whole.
@@ -235,8 +236,9 @@ PNR_PARAMS_fy_port_rt ?= PORT_ID=2 READ_ONLY=1 USE_ARUSER=1 MAX_READS=32 ROB_BAN
 PNR_PARAMS_fy_port ?= MAX_READS=16 ROB_BANK_SLOTS=16 CMD_FIFO_DEPTH=4 DATA_FIFO_DEPTH=2 \
 	READ_FIFO_DEPTH=4
 PNR_PARAMS_fy_qos ?= NUM_PORTS=4
-# fy_regs has 46,169 cells with four ports, so it is laid out with two.
-PNR_PARAMS_fy_regs ?= NUM_PORTS=2
+# fy_regs has 46,169 cells with four ports, so it is laid out with two, and
+# with the real-time reserve floor of P3RT.
+PNR_PARAMS_fy_regs ?= NUM_PORTS=2 RT_RESERVE_MIN=16
 # fy_sched has 63,434 cells at 48 entries, so the two queue units are laid
 # out with a 16-entry queue.
 PNR_PARAMS_fy_mapq ?= DEPTH=16

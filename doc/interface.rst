@@ -32,7 +32,9 @@ entries and a port accepts up to ``MAX_READS`` reads at a time. While
 and ``DATA_FIFO_DEPTH`` W handshakes (fewer ARs when ``MAX_READS`` is
 smaller), and the real-time port up to ``CMD_FIFO_DEPTH`` ARs. The register
 rules and the performance figures are those of the defaults, so the
-watermark rule counts 48 entries whatever ``DEPTH`` is.
+watermark rule counts 48 entries whatever ``DEPTH`` is. The least
+``PAGE.RT_RESERVE`` of P3RT, which is also its reset value, is a third of
+``DEPTH`` rounded down: 16 at the default.
 
 Types named below (``phy_cmd_t``, ``phy_cmd_e``, ``phy_req_e``) come from the
 package ``fy_pkg``, whose declarations are part of this specification.
@@ -822,7 +824,10 @@ queue, whether admitted within or over budget, and never less than zero. A
 read leaves the queue when its data has come back without a PHY error or
 from its retry, and a write at its column command. A general port has an
 entry only while more entries are free than the reserve, and the real-time
-port while one is free. Under rule 4 a port needs the over-budget margin of
+port while one is free. On P3RT the reserve is at least 16 entries, which
+hold every request of a 16-beat read on one channel, and the reset
+watermarks leave the general ports a quarter of their 32 entries for reads
+when writes reach WR_HIGH. Under rule 4 a port needs the over-budget margin of
 12 entries (a quarter of the queue) free
 beyond that, so idle slots go to ports over budget only while a port within
 budget that asks next still finds an entry. Rules 1 to 3 do not look at the
@@ -891,11 +896,21 @@ writes have been issued in the drain or the drain has lasted
 ``DRAIN_CYCLES`` cycles, whichever comes first. At the reset values
 ``DRAIN_MIN`` equals ``WR_HIGH - WR_LOW``, so urgent reads end a drain only
 through the cycle limit, which bounds their wait, while a writer that
-saturates the queue still moves its whole span per drain. Within a drain only writes
-take column commands, and a row is opened for a forcing read only in a bank
-that holds no write free to issue. After a drain that urgent reads ended, the
-channel serves reads until every read that was urgent at the turn has been
-issued, and only then can the next drain start.
+saturates the queue still moves its whole span per drain. Within a drain
+only writes take column commands, and a row is opened for a forcing read only
+in a bank that holds no write free to issue. After a drain that urgent reads
+ended, the channel serves reads until every read that was urgent at the turn
+has been issued, and only then can the next drain start.
+
+On P3RT, requests of the real-time port that still wait for an entry or for
+their admission at the turn are not yet queued. If the port offers a request
+within budget for the channel at the turn or in the cycle before it, no
+drain starts while it keeps offering one, and every read that becomes urgent
+in that time counts as urgent at the turn. A single cycle without an offer
+does not end this. It ends at the latest ``DRAIN_CYCLES`` cycles after the
+turn, so a real-time port at a high rate holds the next drain back by at
+most ``DRAIN_CYCLES`` cycles plus the time to issue the reads counted by
+then.
 
 A write that has been free to issue for ``URGENCY.QUEUE_WAIT``
 cycles turns the channel to writes until one write is issued or a row opened
@@ -1010,9 +1025,9 @@ every register as it was:
   tRAS, tRTP, tWR and tXP and a wait of 0 is taken as 1 (the self-refresh
   entry rule).
 - a ``WATERMARK`` or ``PAGE`` write after which any one of WR_LOW < WR_HIGH
-  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW and DRAIN_CYCLES > 0
-  no longer holds, with the fields taken after the byte strobes are applied
-  (the watermark rule).
+  <= 48 - RT_RESERVE, 1 <= DRAIN_MIN <= WR_HIGH - WR_LOW, DRAIN_CYCLES > 0
+  and, on P3RT, RT_RESERVE >= DEPTH / 3 (16 at the default) no longer holds, with the fields taken
+  after the byte strobes are applied (the watermark rule).
 
 ``INT_STATUS.CMD_REFUSED`` is set for every ``CMD`` write that is not carried
 out. That is a write refused with ``PSLVERR`` because CMD_PENDING is set, and
@@ -1083,9 +1098,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x014
      - WATERMARK
      - RW
-     - [5:0] WR_HIGH (32), [13:8] WR_LOW (8), [21:16] DRAIN_MIN, writes (24),
-       [31:24] DRAIN_CYCLES (64). Refused with ``PSLVERR`` outside the
-       watermark rule
+     - [5:0] WR_HIGH (32 on P4, 24 on P3RT), [13:8] WR_LOW (8), [21:16]
+       DRAIN_MIN, writes (24 on P4, 16 on P3RT), [31:24] DRAIN_CYCLES (64).
+       Refused with ``PSLVERR`` outside the watermark rule
    * - 0x018
      - URGENCY
      - RW
@@ -1093,8 +1108,9 @@ applies per beat, and one burst may meet both settings.
    * - 0x01C
      - PAGE
      - RW
-     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0).
-       On P4 it reserves nothing and counts only in the watermark rule.
+     - [7:0] IDLE_CLOSE, cycles, zero never (0), [13:8] RT_RESERVE (0 on
+       P4, a third of ``DEPTH`` on P3RT: 16). On P4 it reserves nothing and counts only in the
+       watermark rule; on P3RT it is never below a third of ``DEPTH``.
        Refused with ``PSLVERR`` outside the watermark rule. With IDLE_CLOSE
        non-zero, an open row whose bank has no queued request is precharged
        once IDLE_CLOSE cycles have passed since its ACT or last column

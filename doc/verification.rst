@@ -133,8 +133,9 @@ Units
      - ``unit-qos``, ``unit-mapq`` (``budget``), ``top-p3rt-rt-over-budget``
    * - Watermark and drain register rules (review case D5)
      - regs lines and branches
-     - ``unit-regs``, ``top-drain-regs``, ``top-p3rt-drain-regs``,
-       ``top-stress-watermark``, ``top-p3rt-stress-watermark``
+     - ``unit-regs`` (``test_watermark_rules``), ``top-drain-regs``,
+       ``top-p3rt-drain-regs``, ``top-stress-watermark``,
+       ``top-p3rt-stress-watermark``
    * - Switch or step-down past the settle bound refused, tXSR against
        tREFIpb
      - fsw lines and branches
@@ -196,6 +197,12 @@ Units
      - regs lines and branches
      - ``top-reg-map``, ``top-p3rt-reg-map``, ``top-reg-map-cmd-pending``,
        ``top-p3rt-reg-map-cmd-pending``
+   * - Registers: reset values of WATERMARK and PAGE on P4 and P3RT, over
+       APB and in the cclk copy, and the P3RT floor of 16 on
+       ``PAGE.RT_RESERVE``
+     - regs lines and branches
+     - ``unit-regs`` (``test_reset_values``, ``test_watermark_rules``,
+       ``test_controller_reset_alone``, ``test_apb_reset_closes_admission``)
    * - Registers: per-port byte and latency counters
      - regs and port lines and branches
      - ``unit-port``, ``top-counters``, ``top-p3rt-counters``
@@ -229,7 +236,14 @@ Errors and refused commands
    * - APB errors: a ``WATERMARK`` or ``PAGE`` write outside the watermark
        rule, with every byte-strobe case
      - regs lines and branches
-     - ``unit-regs``
+     - ``unit-regs`` (``test_watermark_rules``), ``top-reg-map``,
+       ``top-drain-regs``
+   * - APB errors: on P3RT, a ``WATERMARK`` or ``PAGE`` write that leaves
+       ``RT_RESERVE`` below 16, whole or through the byte strobe, and
+       ``RT_RESERVE`` 17 with ``WR_HIGH`` 32
+     - regs lines and branches
+     - ``unit-regs`` (``test_watermark_rules``, 3-port build),
+       ``top-p3rt-reg-map``, ``top-p3rt-drain-regs``
    * - APB errors: a ``CTRL`` write with BOOT_SP 3, whole or in byte 1 alone
      - regs lines and branches, ``a_refused_ctrl_kept``
      - ``unit-regs`` (``test_boot_sp_rule``), ``top-reg-map``,
@@ -279,7 +293,11 @@ Corner cases
    * - Real-time read behind a same-address write of an over-budget port
      - ``fy_lpddrc.c_rt_read_behind_over_budget``,
        ``fy_mapq_urgency.c_urgency_inherited``
-     - ``top-p3rt-rt-behind-write``, ``top-p3rt-rt-inherit``
+     - ``top-p3rt-rt-behind-write``, ``top-p3rt-rt-inherit`` (the write
+       of a port over budget behind twelve older writes to its bank, with
+       about 7 row-miss reads of port 0 left when it is admitted and 12
+       more read after its B, so at least eight reads wait at the
+       real-time AR)
    * - Region violation in mid-burst
      - ``fy_port_burst.c_region_fail_mid_burst``
      - ``unit-port``, ``top-regions-reprog``
@@ -392,6 +410,28 @@ the reference's channel taken from bit 9, the ``row[5:4]`` term left out of
 its bank hash, and a device model that also stores every write to column 0
 at column 63 of its row. Seed 1 of ``top-addr-map`` failed on each, with 96
 and 50 blocks away from the reference location and 48 blocks held twice.
+
+``unit-regs`` builds its bench twice. The 4-port build has no reserve
+floor, as on P4, and the 3-port build sets ``RT_RESERVE_MIN`` to 16, as the
+core does on P3RT. The bench writes the reset words and the watermark rule
+of each build from the register table itself, so it does not take them from
+``fy_regs_pkg``. ``test_reset_values`` reads WATERMARK and PAGE field by
+field and checks the cclk copy after its first transfer, and the monitor,
+``test_controller_reset_alone`` and ``test_apb_reset_closes_admission``
+check the cclk copy in and after each reset. On P3RT,
+``test_watermark_rules`` holds WR_HIGH at 32, where only the floor can
+refuse a PAGE write with RT_RESERVE 15 or 0, and then checks 16 and 17
+against it and WR_HIGH 33 against a reserve of 16. On P4 the same task
+shows RT_RESERVE 0 and 15 taken at WR_HIGH 32.
+
+Row m45 of the mutant table takes the floor out of the watermark rule, and
+``make mutants MUTANT_UNITS=m45`` reports it killed. In that run the 3-port
+build fails on seed 1 in ``test_random_access``, where the bench expects
+``PSLVERR`` on a PAGE write below the floor, and ``a_watermark_legal`` of
+``fy_regs_file`` stops the run one cycle later. On a copy with the same
+mutant, run with ``+verilator+error+limit+100000`` so that the assertion does
+not stop it, ``test_watermark_rules`` also failed on RT_RESERVE 15, 0 and
+the lane write of 15.
 
 ``top-same-id-reads`` fails unless at least 100 of its reads overlap a write
 of their block and at least 50 pairs of consecutive reads saw different
@@ -1053,12 +1093,17 @@ so there the two values reach the testbench alone. The bench then differs
 from the full-size one as follows:
 
 - After initialization and before ``CTRL.ADMIT_EN`` is set, it writes
-  ``WATERMARK`` with the reset watermarks scaled to the queue depth and
-  rounded, so ``WR_HIGH`` is 11 and ``WR_LOW`` 3 for 16 entries. ``DRAIN_MIN``
-  is their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
+  ``WATERMARK`` with the reset watermarks of the variant scaled to the queue
+  depth and rounded. For 16 entries ``WR_HIGH`` is 11 and ``WR_LOW`` 3 on P4
+  (from 32 and 8), and 8 and 3 on P3RT (from 24 and 8). ``DRAIN_MIN`` is
+  their difference, as at reset, and ``DRAIN_CYCLES`` keeps its reset value
   of 64. The write must pass without ``PSLVERR`` and read back unchanged.
-  ``PAGE.RT_RESERVE`` stays at 0, because neither ``smoke`` nor ``random``
-  sets it. With ``+reset_watermarks`` the bench leaves the reset values.
+  ``PAGE.RT_RESERVE`` keeps its reset value, 0 on P4 and a third of the queue
+  on P3RT (5 for 16 entries), which the bench reads and checks before the
+  write, and neither ``smoke`` nor ``random`` changes it. The scaled
+  ``WR_HIGH`` stays within 48 less that value, so the write keeps to the
+  watermark rule. With ``+reset_watermarks`` the bench leaves the reset
+  values.
 - The scoreboard fails an AR handshake on a port that already has
   ``MAX_READS`` reads outstanding, counted from the AR handshake to the
   handshake of the last R beat. A last R beat and an AR in the same edge
@@ -1101,9 +1146,10 @@ reduced sizes checks them.
        brought it to ``MAX_READS``
 
 The count of runs behind reads over the whole of ``random`` does not show a
-drain. Runs of eight occur at the reset watermarks as well, where the queue
-never reaches ``WR_HIGH`` (see the results below), because reads that wait
-in their port leave the queue to the writes.
+drain. Runs of that length (8 on P4 and 5 on P3RT at 16 entries) occur at
+the reset watermarks as well, where the queue never reaches ``WR_HIGH`` (see
+the results below), because reads that wait in their port leave the queue
+to the writes.
 
 Memory and run time
 -------------------
@@ -1174,20 +1220,30 @@ and ``wake_o``. ``s_wready_o`` and ``pready_o`` were known at the first
 sample even there.
 
 The netlists are not of the final RTL of this release (see above), and the
-runs do not start from random initial values.
+runs do not start from random initial values. Both netlists predate the
+P3RT reserve floor, so the P3RT netlist runs had ``RT_RESERVE`` 0 and the
+watermarks scaled from the P4 reset values (11 and 3). They have not been
+run again.
 
 The runs below are of ``random`` on the RTL at ``GLS_SIZES``
 (``make gls-rtl``, and ``make gls-rtl-<variant>-random-2
 GLS_TESTS=random:2`` for seed 2). Every run passed, with every R beat
 compared. The probe rows are the same seeds run with ``+reset_watermarks``,
-where the drain phase must fail and did.
+where the drain phase must fail and did. The scaled watermarks are
+``WR_HIGH`` 11 and ``WR_LOW`` 3 on P4, and 8 and 3 on P3RT with
+``RT_RESERVE`` 5, so the drain phase writes 12 blocks on P4 and 9 on P3RT,
+and a run counts from 8 WRs on P4 and from 5 on P3RT. The P3RT rows are of
+the RTL with the reserve floor. The P4 rows are older, and the P4 bench has
+not changed since.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Drain phase: longest WR run behind reads (WR while a read waited, of 12)
-     - Whole run: WR, WR while a read waited, runs of 8 behind reads, channel 0 / 1
+     - Drain phase: longest WR run behind reads (WR while a read waited, of
+       ``WR_HIGH`` + 1)
+     - Whole run: WR, WR while a read waited, runs of ``WR_HIGH - WR_LOW``
+       behind reads, channel 0 / 1
      - Peak reads per port, ARs at the limit of 16
    * - P4 seed 1
      - 8 (10)
@@ -1198,26 +1254,27 @@ where the drain phase must fail and did.
      - 12,716, 10,464, 645 / 13,612, 11,328, 740
      - 16 on every port, 4, 3, 4, 3
    * - P3RT seed 1
-     - 9 (12)
-     - 7,731, 5,683, 371 / 7,899, 5,851, 400
-     - 16 on every port, 3, 3, 6
+     - 7 (9)
+     - 7,513, 5,465, 633 / 7,757, 5,709, 721
+     - 16 on every port, 4, 3, 3
    * - P3RT seed 2
-     - 10 (12)
-     - 6,915, 4,867, 312 / 7,431, 5,383, 364
-     - 16 on every port, 5, 6, 7
+     - 6 (8)
+     - 7,346, 5,297, 659 / 7,496, 5,448, 689
+     - 16 on every port, 4, 2, 1
    * - P4 seeds 1 and 2, ``+reset_watermarks``
      - 3 (8) and 4 (6), failed as required
      - runs of 8: 525 / 612 and 496 / 568
      - not compared
    * - P3RT seeds 1 and 2, ``+reset_watermarks``
-     - 3 (8) and 5 (8), failed as required
-     - runs of 8: 148 / 167 and 181 / 151
+     - 3 (9) and 3 (9), failed as required
+     - runs of 5: 513 / 507 and 465 / 460
      - not compared
 
-Seed 1 took 74 s on either variant. At full sizes ``random`` passed seeds 1
-to 4 on both variants (``make top-random``, ``make top-p3rt-random``). Its
-drain phase gave a run of 26 WRs in every one of those runs, where
-``WR_HIGH - WR_LOW`` is 24, and every port reached 64 reads, neither of which
-is checked at full sizes. The limit check of the scoreboard found
+Seed 1 took 74 s on P4, and each P3RT run 12 s. At full sizes ``random`` passed seeds 1
+to 4 on both variants (``make top-random``, ``make top-p3rt-random``), and
+every port reached 64 reads. On P4 its drain phase gave a run of 26 WRs in
+every run, where ``WR_HIGH - WR_LOW`` is 24. At the P3RT reset watermarks,
+where ``WR_HIGH - WR_LOW`` is 16, it gave runs of 18, 18, 17 and 18 WRs on
+seeds 1 to 4. Neither figure is checked at full sizes. The limit check of the scoreboard found
 no port above 16 reads in these runs. It has not been shown to fail, because
 that needs a design that accepts a seventeenth read.
