@@ -203,7 +203,7 @@ with the 256-bit datapath and every clock kept.
 | fy_qos | 11,974 | `NUM_PORTS=4` | +560.4 / +935.8 | +46.8 / +32.2 | 0 | 131 min | pass | `make pnr-fy_qos` |
 | fy_fsw | 5,495 | full | +694.3 / +1,496.0 | +45.1 / +28.2 | 0 | 28 min | pass | `make pnr-fy_fsw` |
 | fy_rdret | 4,354 | full | +1,286.1 / +1,774.7 | +50.8 / +39.5 | 0 | 68 min | pass | `make pnr-fy_rdret` |
-| fy_regs | 33,228 | `NUM_PORTS=2` | +847.3 / +1,063.1 | +58.4 / +24.4 | 0 | 52 min | pass | `make pnr-fy_regs` |
+| fy_regs | 33,100 | `NUM_PORTS=2 RT_RESERVE_MIN=16` | +859.5 / +1,068.9 | +50.0 / +24.1 | 0 | 58 min | pass | `make pnr-fy_regs` |
 | fy_sched | 30,734 (64,948 at 48 entries) | `DEPTH=16` | +11.1 / +812.6 | +47.5 / +33.9 | 0 | 136 min | pass | `make pnr-fy_sched` |
 | fy_port | 32,015 | `PNR_PARAMS_fy_port` | +856.0 / +1,572.7 | +57.0 / +25.8 | 0 | 106 min | pass | `make pnr-fy_port` |
 | fy_port, real-time port | 28,954 | `PNR_PARAMS_fy_port_rt` | +561.6 / +940.1 | +35.1 / +0.9 | 0 | 62 min | pass | `make pnr-fy_port_rt` |
@@ -214,16 +214,14 @@ has one clock, so no path crosses in it. Of the units
 laid out, fy_regs and the two fy_port rows have more than one clock. Every
 crossing path has the bound, with at least 2,067.0 ps (WC) and 2,627.4 ps
 (BC) to spare over 1,196 paths in fy_port, 1,792.3 ps and 2,491.1 ps over
-691 paths in the real-time port, and 2,936.0 ps and 3,039.2 ps over 2,027
+691 paths in the real-time port, and 2,934.6 ps and 3,042.4 ps over 2,027
 paths in fy_regs. The clear pins of the reset synchronizers (8 in each
 fy_port row, 24 in fy_regs) are cut by name, and no clear pin is reached
 across clocks. The real-time port meets hold at the fast corner with 0.9 ps
-to spare. fy_refresh, fy_rdret, fy_fsw, fy_mapq and both fy_port rows are
-on this release's RTL. fy_regs has since taken the real-time reserve floor
-of P3RT (its reset values and one more refusal under the watermark rule),
-fy_sched has changed in the split of urgency into forcing and deadline
-classes and in the hold of the next drain for real-time requests, and fy_qos
-by one output, which tells each channel
+to spare. fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs and both fy_port
+rows are on this release's RTL. fy_sched has since changed in the split of
+urgency into forcing and deadline classes and in the hold of the next drain
+for real-time requests, and fy_qos by one output, which tells each channel
 that the real-time port offers a request within budget and is a constant
 zero in the laid-out configuration. fy_qos ran beside other layouts and
 syntheses, so its run time is long for its size.
@@ -294,12 +292,11 @@ yet built, with its reason.
   write, where the switch may be dropped or run to its end. On seeds 1 to 3
   that switch was dropped every time, so a switch that completes after such
   an early reset is not reached by the test.
-- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_port and the
-  real-time port pass on this release's RTL, all but fy_refresh and fy_rdret
-  with the crossing bound.
-  fy_regs, fy_sched and fy_qos passed on earlier RTL and have not been laid
-  out again since their changes in this release: fy_regs in the real-time
-  reserve floor of P3RT, fy_sched in the split of
+- `make pnr`: fy_refresh, fy_rdret, fy_fsw, fy_mapq, fy_regs, fy_port and
+  the real-time port pass on this release's RTL, all but fy_refresh and
+  fy_rdret with the crossing bound.
+  fy_sched and fy_qos passed on earlier RTL and have not been laid out
+  again since their changes in this release: fy_sched in the split of
   urgency and the hold of the next drain for real-time requests, fy_qos by
   the output that tells each channel that the real-time port offers a
   request within budget. After synthesis fy_sched at 48 entries has +273.8
